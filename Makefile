@@ -1,0 +1,64 @@
+# Shaoxing-GNSS build, lint, elaboration and test entry points
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+TOP ?= sx_top
+TB ?=
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+
+DESIGN_F := rtl/sx_top.f
+WAIVERS := rtl/lint/verilator.vlt
+MACRO_BB := syn/asap7_macros_bb.v
+
+# Testbenches build from dv/tb/<name>/tb.f with top module tb_<name>
+SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
+  --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2
+
+.PHONY: all lint elab test build format clean
+
+all: lint elab test
+
+lint:
+	@mkdir -p build/lint
+	$(VERILATOR) --lint-only -Wall --Mdir build/lint --top-module $(TOP) -f $(DESIGN_F) $(WAIVERS)
+	$(VERILATOR) --lint-only -Wall --Mdir build/lint --top-module $(TOP) \
+	  +define+SYNTHESIS+SX_ASAP7_MACROS -f $(DESIGN_F) $(MACRO_BB) $(WAIVERS)
+	$(SLANG) -q -Werror --top $(TOP) -f $(DESIGN_F)
+	$(SLANG) -q -Werror --top $(TOP) -DSYNTHESIS -DSX_ASAP7_MACROS -f $(DESIGN_F) $(MACRO_BB)
+	@echo "lint clean"
+
+elab:
+	@mkdir -p build/elab
+	TMPDIR=/tmp ELAB_TOP=$(TOP) $(YOSYS) -q -l build/elab/elab.log -c syn/elab.tcl
+
+test:
+	python3 dv/run_tests.py -j $(JOBS)
+
+build:
+	@test -n "$(TB)" || { echo "usage: make build TB=<testbench>"; exit 2; }
+	@mkdir -p build/$(TB)
+	$(VERILATOR) $(SIM_FLAGS) --Mdir build/$(TB) -o sim --top-module tb_$(TB) \
+	  -f dv/tb/$(TB)/tb.f $(WAIVERS)
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace \
+	  $$(find rtl dv syn -name '*.sv' -o -name '*.svh' -o -name '*.v')
+
+clean:
+	rm -rf build
+
+# Synthesis and slow-corner timing through the OpenROAD flow in FLOW_HOME
+SYNTH_FLOW = nice -n 15 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
+
+.PHONY: synth
+
+synth:
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta

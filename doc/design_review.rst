@@ -1,0 +1,163 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show. A second reading of the plan later added the cases
+R1 to R5. The table keeps each fault, the fix now in the design and the test
+that covers it. A test marked *not yet written* belongs to a unit that is not
+part of the block yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - 1
+     - A client with 11 decimated channels in each phase disables the 33 in
+       phases 0 to 2 and spends the freed units on 8 full-rate channels.
+       Phase-3 rounds reach 101 to 106 visits and the other client's dumps
+       land after 7,200 cycles.
+     - serious
+     - Per-client phase counts in flops, every rebalancing move issued at
+       once, freed quarter units stay charged (enable returns busy) until the
+       client's phases are within one, so a round never exceeds 95 visits.
+     - Churn test at 94 units with the latency checked on every dump of both
+       clients: not yet written (rebalancing is not built yet).
+   * - 2
+     - N = 4 with the peak at +0.75 chip sends the discriminator to case 1,
+       which outputs 0. N = 2 at +0.6 chip gives the wrong sign.
+     - serious
+     - The epsilon test reads the tap one chip inside the near edge, and cases
+       1 and 10 use those taps, normalized and signed by the peak's side.
+     - Discriminator sweep over ±(N+1)/4 for three shapes: not yet written.
+   * - 3
+     - An open-loop channel with a rate stays at its commanded frequency,
+       because every visit reloads it, and a pending slew is applied at every
+       visit.
+     - serious
+     - The running frequency lives in the engine's NCO state. The carrier
+       frequency and the slew each carry a command number and act once.
+     - ``corr_unit`` (rate ramp, slew once) and ``rate_ramp_slew``.
+   * - 4
+     - A disabled channel is re-enabled for a new satellite and then receives
+       the loop's late frequency write for the old one.
+     - serious
+     - Generation count per channel, bumped at each enable and carried by
+       dumps and commands; stale commands are dropped.
+     - ``sched_unit`` (stale command dropped); closed-loop cycling is not yet
+       written (loop engine not built).
+   * - 5
+     - A decimated channel latches its tick 0.0375 chip away from a full-rate
+       channel on the same satellite.
+     - serious
+     - A decimated channel subtracts 3/8 of its per-sample code and carrier
+       steps when it latches.
+     - ``corr_unit`` (tick latch of a decimated visit); the top-level
+       agreement test waits for ticks.
+   * - 6
+     - With 32-chip epochs, the 18th channel of an aligned burst receives its
+       next dump before its slot is read.
+     - serious
+     - Two-stage discriminator: intake at visit pace, update per finished
+       interval.
+     - 95-channel burst at the shortest dump length: not yet written.
+   * - 7
+     - A flooder that resubmits after each dispatch resets its debt and keeps
+       the victim from its turn.
+     - serious
+     - An emptied queue keeps debt and drops only credit; each idle job
+       boundary pays off one quantum, and the quantum covers a maximal job.
+     - Fairness test over 200 jobs: not yet written.
+   * - 8
+     - At full load one advance-only round per void block leaves dumps late,
+       and a gap over 148 blocks overwrites valid blocks.
+     - serious
+     - A gap is one span. Each channel's next visit advances across it in the
+       preparation stage and dumps one invalid epoch with the skipped count.
+     - ``corr_unit`` (spans), ``overflow_short`` and ``overflow_long``.
+   * - 9
+     - Client B's reuse job searches the snapshot that client A captured in
+       between.
+     - serious
+     - The snapshot is tagged with client and capture number, and a reuse
+       with another tag captures anew.
+     - Interleaved capture and reuse: not yet written.
+   * - 10
+     - A channel enabled after a tick gets a record with its old satellite's
+       latch, or a disabled channel stalls the tick.
+     - serious
+     - Wait mask frozen at tick issue, records exactly for the mask, disable
+       removes the channel, span visits latch as invalid.
+     - Tick tests: not yet written (tick issue not built).
+   * - 11
+     - A core reset in mid-burst leaves the interconnect waiting for the rest
+       of the burst.
+     - serious
+     - No change. The core reset is the ARESETn of all three bus interfaces,
+       and :doc:`interface` states the integration rule.
+     - ``reset_core``.
+   * - 12
+     - A Galileo E1 pilot cannot have 1 ms coherent time when dumps come only
+       at code period ends.
+     - serious
+     - A run-time dump length that divides the primary length.
+     - ``e1_l1c_1ms``.
+   * - 13
+     - N changed from 2 to 4 mid-epoch moves the tap offsets inside one
+       accumulation, unflagged.
+     - minor
+     - The engine computes all nine taps. A new N takes effect at the next
+       dump boundary and the dump carries it, so the discriminator can drop
+       the interval that contains the change.
+     - ``corr_unit`` (N change).
+   * - 14
+     - Quotas adding up to more than 94 units let one client's enables turn
+       the other's into over total.
+     - minor
+     - The lock write gets SLVERR unless the quotas add up to 376 quarter
+       units or less.
+     - ``port_unit`` (lock refusal).
+   * - R1
+     - After lock, client 1 points its ring at client 0's ring. The shared
+       manager overwrites client 0's records and gets OKAY.
+     - serious
+     - A system-memory window per client among the locked partition
+       registers. The lock is refused when the windows overlap, and a ring
+       that does not lie inside its client's window gets SLVERR.
+     - Ring window test: not yet written (see the known issues).
+   * - R2
+     - With one command number for all control words, a slew reloads the
+       carrier frequency and rewinds a ramp, and a later code-rate write
+       applies the slew again.
+     - serious
+     - Separate command numbers for the carrier frequency and for the slew.
+       Rate and code rate are live words without a command number.
+     - ``rate_ramp_slew`` and ``corr_unit``.
+   * - R3
+     - Coherent intervals start at enable, so a data channel's interval
+       straddles a symbol edge and the sums cancel.
+     - serious
+     - An interval starts only at a dump whose epoch count modulo K equals
+       the channel's interval offset (TRACK[13:9]). Dumps before the first
+       such boundary are discarded.
+     - Interval alignment test: not yet written (discriminator not built).
+   * - R4
+     - The front end drops valid for 1,000 cycles mid-epoch. Nothing is
+       counted, so the time base falls 1,000 samples behind.
+     - serious
+     - Once sampling has started, every cycle with valid low counts as a
+       missing sample and is reported through the gap path.
+     - ``ingest_unit`` and ``valid_low_gap``.
+   * - R5
+     - A FIFO overflow during a snapshot capture shifts the rest of the
+       snapshot, and the search reports a false detection.
+     - serious
+     - The snapshot tap carries a cut strobe. A capture that sees a gap or a
+       restart ends the job with an invalid-snapshot result, no hand-over,
+       and clears the snapshot tag.
+     - Capture cut test: not yet written (search engine not built).

@@ -1,0 +1,250 @@
+Replica and correlator engine
+=============================
+
+The engine (``sx_corr``) correlates one channel over one block per visit. A
+full-rate visit takes the 256 raw samples of one block, and a decimated visit
+takes the 256 decimated samples of four consecutive blocks (a group). Each
+visit runs 32 compute cycles of eight lanes, one channel sample per lane, and
+four more cycles for the context swap, so the engine accepts a new visit every
+36 cycles. The next visit's preparation (span advance, commands, code windows)
+runs while the current visit computes, and the current visit's writeback runs
+after its last compute cycle.
+
+This page defines the arithmetic bit-exactly. The reference model follows it
+step by step, and every formula below is the one the RTL implements.
+
+Notation
+--------
+
+``m`` is the channel sample spacing in raw samples: 1 for a full-rate channel
+and 4 for a decimated one. ``L`` is the primary code length in chips
+(``prim_len_m1 + 1``), ``Ls`` the secondary length (``sec_len_m1 + 1``) and
+``D`` the dump length in chips (``dump_len_m1 + 1``). Arithmetic on
+unbounded integers is written with ``floor`` and ``mod``. ``x[a:b]`` is a bit
+field of the two's complement value ``x``.
+
+Configuration limits
+--------------------
+
+The limits below are checked at enable (a violating enable returns
+``refused``). Inside them the engine never needs more than one dump boundary
+per visit.
+
+======================  =====================================================
+quantity                limit
+======================  =====================================================
+``L``                   64 to 16,384 chips
+``D``                   at least 32 chips, at most ``L``, and ``D`` divides ``L``
+``Ls``                  1 to 4,096 chips
+code rate ``C``         below 2^27 (0.03125 chip per raw sample)
+``N`` (``taps_n``)      2, 3 or 4
+start chip and index    ``init_chip < L`` and ``init_sec < Ls``
+======================  =====================================================
+
+Samples
+-------
+
+A raw sample has 4-bit two's complement I and Q. A decimated sample is the sum
+of four raw samples whose indices ``4j .. 4j+3`` are aligned on the sample
+counter, so its I and Q are 6-bit values from -32 to 28. Visit sample ``n``
+(0 to 255) is lane ``n mod 8`` of compute cycle ``floor(n/8)``. For a
+full-rate visit of block ``b`` it is raw sample ``256 b + n``. For a decimated
+visit of the group ``b-3 .. b`` it is decimated sample ``64 (b-3) + n``.
+
+Carrier NCO
+-----------
+
+The NCO state holds a 32-bit phase ``phi`` (cycles times 2^32) and a signed
+48-bit running frequency ``F`` (cycles per raw sample times 2^48). The
+control word ``R`` (signed 32-bit) is the frequency change per 256 raw
+samples in the same units as ``F``.
+
+The phase step per channel sample is ``S = floor(F * m / 2^16) mod 2^32``,
+that is bits 47 to 16 of the product. Within a visit the frequency is
+constant and the phase of sample ``n`` is ``phi_n = (phi + n * S) mod 2^32``.
+At writeback the phase becomes ``(phi + 256 * S) mod 2^32`` and the frequency
+``F + m * R``, wrapped to 48 bits. So the rate is added once per visit, and
+in raw time a decimated channel ramps at the same rate as a full-rate one.
+
+The carrier replica is read from a 32-entry table indexed by
+``k = phi_n[31:27]``. Entry ``k`` is ``cos`` and ``sin`` of
+``2 pi (k + 0.5) / 32`` scaled by 7 and rounded to the nearest integer:
+
+======  =================================================================
+table   entries for k = 0 to 31
+======  =================================================================
+cos     7 7 6 5 4 3 2 1 -1 -2 -3 -4 -5 -6 -7 -7 -7 -7 -6 -5 -4 -3 -2 -1 1 2 3 4 5 6 7 7
+sin     1 2 3 4 5 6 7 7 7 7 6 5 4 3 2 1 -1 -2 -3 -4 -5 -6 -7 -7 -7 -7 -6 -5 -4 -3 -2 -1
+======  =================================================================
+
+The wiped sample is the sample times ``cos - j sin``:
+``Iw = I cos + Q sin`` and ``Qw = Q cos - I sin``. Raw samples give at most
+112 in magnitude and decimated ones 448.
+
+Code NCO
+--------
+
+The code phase is a chip index ``c0`` (below ``L``) and a 32-bit fraction
+``f0``, together with the secondary index ``s0`` and the epoch count ``e0``.
+The code rate ``C`` is in chips per raw sample times 2^32, and the step per
+channel sample is ``Cs = C * m``.
+
+For visit sample ``n`` we define the running fraction
+``r_n = f0 + n * Cs`` (an unbounded integer) and the prompt's quarter-chip
+offset ``q_n = floor(r_n / 2^30)``. Tap ``i`` (0 to 8) sits ``(i - 4)/4``
+chip from the prompt, so its quarter index is ``t = q_n + i - 4``, its chip
+offset is ``u = floor(t / 4)`` (from -1 to 33) and its quarter within the
+chip is ``h = t mod 4``. The unwrapped chip ``a = c0 + u`` belongs to the
+code period ``p = -1`` if ``a < 0``, ``p = +1`` if ``a >= L`` and ``p = 0``
+otherwise, and reads primary chip ``a - p L``.
+
+The replica of tap ``i`` is ``(-1)^(b xor z xor v)`` where ``b`` is that
+primary chip, ``z`` is secondary chip ``(s0 + p) mod Ls`` and ``v`` is
+``boc and h >= 2``. So the BOC(1,1) subcarrier is sine-phased and positive in
+the first half chip. A code chip stored as 0 reads as +1.
+
+The data arm uses the data code at the prompt (tap 4's ``u``, ``h`` and
+``p``) with no secondary chip: ``(-1)^(d xor v)``.
+
+Codes are stored 32 chips per 32-bit code memory word, chip ``j`` of a code
+with base ``B`` at bit ``j mod 32`` of word ``B + floor(j/32)``. The
+configured bases are word addresses relative to the owner's code partition
+(client 0 owns words 0 to ``code_split - 1`` and client 1 the rest), and the
+engine adds the partition base. A read that falls outside the owner's
+partition returns zero, so a channel can never read the other client's codes.
+
+Correlation and accumulators
+----------------------------
+
+The engine always computes the nine taps and the data arm. Each compute cycle
+it sums ``replica * Iw`` and ``replica * Qw`` over the lanes of one epoch and
+adds the sum to a 24-bit accumulator with saturation:
+``acc = clamp(acc + sum, -2^23, 2^23 - 1)``. A clamp sets the epoch's
+saturated flag, which stays set until the epoch is dumped. Only the taps
+``4 - N .. 4 + N`` of the epoch's ``N`` are reported, and the others read as
+zero in the dump.
+
+Epochs and dumps
+----------------
+
+An epoch is the run of samples whose unwrapped prompt chip
+``c0 + floor(r_n / 2^32)`` lies in one interval ``[kD, (k+1)D)``. Because
+``D`` divides ``L``, every code period end is an epoch boundary. A boundary
+lies before sample ``n`` (``n`` from 1 to 256, where 256 is the first sample
+of the next visit) when ``floor((c0 + floor(r_n/2^32)) / D)`` is larger than
+the same expression for ``n - 1``. Samples before the boundary close the old
+epoch, and samples from ``n`` on open the new one. When ``n`` is 256 the whole
+visit belongs to the old epoch, which is still closed and dumped by this
+visit. So an epoch whose last sample is the last sample of a block is dumped
+at once, without waiting for the next visit.
+
+A closed epoch leaves the engine as a dump with the channel, client,
+generation, epoch count ``e0``, its ``N``, its flags and the ten correlator
+pairs. The epoch count then becomes ``e0 + 1``, and the new epoch starts with
+cleared accumulators and flags and takes ``N`` from the visit's configuration.
+A live change of ``N`` therefore takes effect at the first boundary of a visit
+that starts after the write, and the dump says which ``N`` it holds.
+
+At writeback the code phase becomes ``T = c0 + floor(r_256 / 2^32)``,
+``c = T mod L``, ``f = r_256 mod 2^32``, and the secondary index advances by
+one (modulo ``Ls``) when ``T >= L``.
+
+Epoch flags
+-----------
+
+======================  =====================================================
+flag                    set when
+======================  =====================================================
+invalid                 the epoch overlaps a span or a slew, or it is the
+                        first epoch after an enable and the initial phase is
+                        not on a boundary (``init_chip mod D = 0`` and
+                        ``init_frac = 0``)
+span                    the epoch overlaps a span
+saturated               an accumulator clamped
+======================  =====================================================
+
+Visit steps
+-----------
+
+Each visit names its channel and the last block ``b1`` it covers, and its
+first block is ``b0 = b1`` (full rate) or ``b1 - 3`` (decimated). The NCO
+state holds ``nb``, the first block the channel has not yet consumed. The
+engine takes these steps in order.
+
+1. *Init.* When the scheduler marks the visit as the first after an enable,
+   the incoming NCO state is ignored and rebuilt from the configuration and
+   control words: phase ``init_carr``, frequency ``carr_freq``, code phase
+   ``init_chip`` and ``init_frac``, secondary index ``init_sec``, epoch count
+   0, ``nb = start_block``, ``N = taps_n``, cleared accumulators, and both
+   command numbers taken as applied. The invalid flag follows the table above.
+2. *No-op.* If ``b0 < nb`` the visit changes nothing and writes the state
+   back as it is (after step 1). A channel is visited before its start block
+   this way, and a decimated channel whose start block falls inside a group
+   waits for the next group.
+3. *Span.* If ``b0 > nb`` the channel missed ``b0 - nb`` blocks and is
+   advanced across them (below).
+4. *Commands.* If the carrier command number differs from the applied one,
+   ``F`` is loaded from ``carr_freq``. If the slew command number differs,
+   the code phase moves by ``slew * 2^16`` in units of 2^-32 chip, modulo
+   ``L``, and the epoch in progress is marked invalid. The secondary index and
+   epoch count are not changed by a slew. Both applied numbers are updated.
+   A write to any other control word changes only that word, so a pending
+   slew or frequency command stays pending across it.
+5. *Void check.* If any block from ``b0`` to ``b1`` is void in the ring, or
+   has been overwritten, the visit computes nothing and advances the channel
+   across those blocks as a span.
+6. *Compute.* Otherwise the samples are correlated as above.
+7. *Writeback.* ``nb = b1 + 1`` (after steps 3 to 6), the phase and frequency
+   are advanced (for a computed visit), and the state is written back.
+
+Span advance
+------------
+
+A span of ``K`` blocks (taken modulo 2^24) holds ``M = 256 K / m`` channel
+samples. The advance uses the state before the span:
+
+* ``r = f0 + M * Cs``, ``T = c0 + floor(r / 2^32)``, ``f = r mod 2^32``
+* ``c = T mod L``, secondary index ``(s0 + floor(T / L)) mod Ls``
+* boundaries crossed ``X = floor(T / D) - floor(c0 / D)``
+* phase ``(phi + M * S) mod 2^32`` and frequency ``F + K * R`` wrapped to 48 bits
+
+When ``X = 0`` the epoch in progress is marked invalid and span, and nothing is
+dumped. When ``X >= 1`` the epoch in progress is dumped at once with the
+invalid and span flags and with ``skipped = min(X - 1, 65535)``, the number of
+epochs that lay wholly inside the span. The epoch count becomes ``e0 + X``.
+The new epoch starts with cleared accumulators and is marked invalid and span,
+unless the span ended exactly on its boundary (``c mod D = 0`` and ``f = 0``).
+
+A visit can therefore produce two dumps: one from its span advance and one
+from its own epoch boundary. They leave the engine at least 32 cycles apart.
+The advance uses multiplies and a modulo reducer in the preparation stage, so
+a span of any length adds no engine cycles.
+
+Measurement tick
+----------------
+
+A visit may carry a tick at raw offset ``o`` from the first sample of ``b0``
+(a multiple of four for a decimated visit). The engine latches the state of
+channel sample ``n = o / m``: code chip ``(c0 + floor(r_n / 2^32)) mod L``,
+fraction ``r_n mod 2^32``, the secondary index and epoch count that sample
+``n`` belongs to, phase ``phi_n`` and frequency ``F``. A decimated sample is
+centred 1.5 raw samples after its first, so a decimated channel subtracts
+``floor(3 Cs / 8)`` from the latched code phase (modulo ``L`` chips) and
+``floor(3 S / 8)`` (``S`` signed) from the latched phase. A visit that did not
+compute (no-op, span or void) latches with the invalid flag.
+
+Visit pipeline
+--------------
+
+===========  ==================================================================
+stage        work
+===========  ==================================================================
+prepare      init, no-op check, span advance, commands, code window reads,
+             lane constants; overlaps the previous visit's compute
+compute      32 cycles, one ring word per cycle, eight lanes, ten correlators
+swap         four cycles, the next visit's lane state is loaded
+writeback    dumps, tick latch and the NCO state written back to the scheduler
+===========  ==================================================================
+
+The scheduler never issues a visit for a channel whose previous visit has not
+written back, so the NCO state a visit reads is always the latest.

@@ -1,0 +1,13 @@
+Shaoxing-GNSS baseband
+======================
+
+.. toctree::
+   :maxdepth: 1
+
+   overview
+   interface
+   ingest
+   engine
+   scheduler
+   verification
+   design_review

@@ -1,0 +1,369 @@
+Interface
+=========
+
+This page is what an integrator and a verification engineer see of
+``sx_top``: its ports, the register map of each client, the records written to
+system memory and the behaviour at resets. Engine arithmetic is defined in
+:doc:`engine` and the time base in :doc:`ingest`.
+
+Ports
+-----
+
+Every port except the front-end group belongs to the core clock ``clk_i``.
+
+================  =====  =========  ===================================================
+port              dir    width      description
+================  =====  =========  ===================================================
+clk_i             in     1          core clock, 572.88 MHz (14 cycles per sample)
+rst_ni            in     1          core reset, active low, asynchronous assert
+fe_clk_i          in     1          front-end clock, 40.92 MHz
+fe_rst_ni         in     1          front-end reset, active low, asynchronous assert
+fe_valid_i        in     1          a sample is presented in this ``fe_clk_i`` cycle
+fe_i_i            in     4          in-phase sample, two's complement
+fe_q_i            in     4          quadrature sample, two's complement
+fe_accept_o       out    1          samples are being accepted (``fe_clk_i`` domain)
+s0_* , s1_*       --     --         AXI4-Lite subordinate of client 0 and client 1
+m_*               --     --         AXI4 write-only manager, 64-bit data
+irq_o             out    2          level interrupt of client 0 (bit 0) and client 1
+================  =====  =========  ===================================================
+
+Each AXI4-Lite subordinate ``sN_`` has a 20-bit address and 32-bit data:
+``awvalid``, ``awready``, ``awaddr[19:0]``, ``awprot[2:0]``, ``wvalid``,
+``wready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``bvalid``, ``bready``,
+``bresp[1:0]``, ``arvalid``, ``arready``, ``araddr[19:0]``, ``arprot[2:0]``,
+``rvalid``, ``rready``, ``rdata[31:0]`` and ``rresp[1:0]``. Every register is
+32 bits wide and word aligned. A write with ``wstrb`` other than ``4'hF`` gets
+SLVERR and changes nothing. ``awprot`` and ``arprot`` are ignored.
+
+The manager ``m_`` has ``awid[0:0]``, ``awaddr[31:0]``, ``awlen[7:0]``,
+``awsize[2:0]``, ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``,
+``awprot[2:0]``, ``awqos[3:0]``, ``awvalid``, ``awready``, ``wdata[63:0]``,
+``wstrb[7:0]``, ``wlast``, ``wvalid``, ``wready``, ``bid[0:0]``,
+``bresp[1:0]``, ``bvalid`` and ``bready``. It writes only. Every burst is one
+64-byte record: INCR, eight beats of eight bytes, ``awsize = 3``, all strobes
+set, aligned to 64 bytes, with ``awid`` set to the client. ``awcache`` is
+``4'b0011``, ``awprot`` is ``3'b000`` and ``awlock`` and ``awqos`` are zero.
+The manager never has more than one burst outstanding per client and never
+issues a write beat before its address has been accepted.
+
+Resets
+------
+
+The core reset ``rst_ni`` is also the ARESETn of the three bus interfaces.
+AXI resets both ends of an interface together, so the integrator must reset
+the interconnect ports that face ``s0_``, ``s1_`` and ``m_`` with it. A burst
+in flight when the core reset is asserted is abandoned, and the interconnect
+must not expect its remaining beats or its response.
+
+==================  ===============================================================
+reset               effect
+==================  ===============================================================
+core alone          Clears every channel, scheduler, port and ring state and the
+                    sample counter. The ingest's front-end side is held in reset
+                    through a synchronized copy, so ``fe_accept_o`` is low and
+                    samples presented meanwhile are dropped without a count.
+                    The partition unlocks.
+front end alone     Flushes both sides of the sample FIFO, marks the block in
+                    progress void and posts a front-end restart event to both
+                    clients. The sample counter keeps its value, and the next
+                    accepted sample continues from it. Channels, registers and
+                    rings are untouched.
+both                Both of the above.
+==================  ===============================================================
+
+While its own reset or the other domain's synchronized reset is asserted,
+``fe_accept_o`` is low. The bus ports hold ``awready``, ``wready``,
+``arready``, ``bvalid``, ``rvalid``, ``m_awvalid`` and ``m_wvalid`` low during
+core reset. The core reset is released through a two-flop synchronizer, so the
+ports can accept a transfer from the third rising edge of ``clk_i`` after
+``rst_ni`` rises. A request presented earlier simply waits for its ready.
+
+Register map
+------------
+
+Each client has its own map on its own port. Channels, code memory and rings
+are addressed relative to the client's partition. Client 0 owns channels 0 to
+``chan_split - 1`` and code words 0 to ``code_split - 1``, and client 1 owns
+the rest. Client 1's channel 0 is channel ``chan_split`` of the block.
+
+=================  ===========  =========================================
+address            size         contents
+=================  ===========  =========================================
+0x00000            4 KiB        client registers
+0x10000            32 KiB       channel pages, 256 bytes each
+0x20000            128 KiB      code memory, one 32-bit word per address
+=================  ===========  =========================================
+
+An access to an address that is not listed here or not word aligned, to a
+channel or code word outside the client's partition, or a write to a
+read-only or locked register gets SLVERR and changes nothing. A read with
+SLVERR returns zero. Before the partition is locked, only the client
+registers can be accessed. Each port handles one access at a time. When a
+read and a write arrive in the same cycle the write is taken first, so the
+read returns the written value. A write arrives in the cycle in which the
+later of its address and data is accepted.
+
+Client registers
+^^^^^^^^^^^^^^^^
+
+=======  ==============  ======  ==========  ==========================================
+offset   name            access  reset       fields
+=======  ==============  ======  ==========  ==========================================
+0x000    ID              RO      0x53584731  constant ``SXG1``
+0x004    CLIENT          RO      0 or 1      [0] client number of this port
+0x010    PART_CHAN       RW0     64          [7:0] ``chan_split``, 0 to 128
+0x014    PART_QUOTA0     RW0     188         [8:0] client 0 quota in quarter units
+0x018    PART_QUOTA1     RW0     188         [8:0] client 1 quota in quarter units
+0x01C    PART_CODE       RW0     16384       [15:0] ``code_split`` in words, 0 to 32768
+0x020    PART_SEARCH_W   RW0     0x0101      [7:0] client 0 and [15:8] client 1 search weight
+0x024    PART_BUS_W      RW0     0x0101      [7:0] client 0 and [15:8] client 1 bus weight
+0x02C    LOCK            RW0     0           [0] locked; write 1 to lock
+0x030    ALLOC_CHAN      RO      64          [7:0] channels owned by this client
+0x034    ALLOC_QUOTA     RO      188         [8:0] quota of this client
+0x038    ALLOC_CODE      RO      16384       [15:0] code words owned by this client
+0x040    CH_ENABLE       WO      --          [6:0] channel to enable
+0x044    CH_DISABLE      WO      --          [6:0] channel to disable
+0x048    ADMIT_STATUS    RO      0           [2:0] outcome of the last enable or disable
+0x04C    COST            RO      0           [8:0] quarter units charged to this client
+0x050    ENABLED0..3     RO      0           enabled channels, bit ``c`` of word ``c/32``
+0x060    RING_BASE       RW      0           [31:6] base address, 64-byte aligned
+0x064    RING_SIZE       RW      0           [4:0] log2 of the ring size in records, 0 to 20
+0x068    RING_RDPTR      RW      0           [31:0] records read by software
+0x06C    RING_WRPTR      RO      0           [31:0] records written by hardware
+0x070    RING_CTRL       RW      0           [0] enable, [1] halted (W1C, restarts)
+0x074    RING_DROPS      RO      0           [31:0] records dropped, saturating
+0x080    IRQ_STATUS      W1C     0           [5:0] interrupt causes, below
+0x084    IRQ_ENABLE      RW      0           [5:0] same bits as IRQ_STATUS
+0x088    IRQ_THRESHOLD   RW      1           [15:0] unread records that raise the record cause
+0x090    TIME_LO         RO      0           [31:0] sample counter; a read latches TIME_HI
+0x094    TIME_HI         RO      0           [7:0] sample counter bits 39:32 at the last TIME_LO read
+0x098    BLOCK           RO      0           [31:0] sample counter bits 39:8, the block being filled
+=======  ==============  ======  ==========  ==========================================
+
+Bits outside a client register's fields are ignored on a write and read as
+zero. A RING_SIZE write of a value above 20 gets SLVERR. A CH_ENABLE or
+CH_DISABLE write whose whole 32-bit value is not below ALLOC_CHAN gets SLVERR
+and does not reach the scheduler. Both read as zero with OKAY. ALLOC_CHAN and
+ALLOC_CODE are the partition as it stands, with split values above 128 or
+32768 taken as 128 or 32768. ENABLED0..3 and COST show only the client's own
+channels and charges, numbered from its channel 0, and bits past ALLOC_CHAN
+read zero.
+
+RW0 registers are writable by client 0 until the lock and read-only after it.
+Client 1 reads them but gets SLVERR on a write. The lock write succeeds only
+when ``PART_QUOTA0 + PART_QUOTA1`` is at most 376 quarter units (94 units),
+``chan_split`` is at most 128 and ``code_split`` is at most 32768. Otherwise
+it gets SLVERR and the block stays unlocked. Writing 0 to LOCK before the
+lock is accepted and changes nothing. The partition stays locked until the
+core reset.
+
+A write to CH_ENABLE or CH_DISABLE returns OKAY when the scheduler accepted
+it and SLVERR otherwise. ADMIT_STATUS then holds one of the codes below.
+The write response is not sent before the scheduler has answered.
+
+=====  ============  ==============================================================
+code   name          meaning
+=====  ============  ==============================================================
+0      accepted      the channel is enabled (or disabled)
+1      over quota    the owner's cost would exceed its quota
+2      over total    the total cost would exceed 376 quarter units
+3      busy          the channel is enabled, draining, or the client rebalances
+4      not locked    the partition is not locked
+5      refused       the configuration breaks a limit of :doc:`engine`
+=====  ============  ==============================================================
+
+Interrupts
+^^^^^^^^^^
+
+Each client has six causes in IRQ_STATUS, and its ``irq_o`` bit is high
+while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The level follows the
+registers in the same cycle. A W1C write clears the bits written as 1, but a
+cause that is set in the cycle of the write stays set.
+
+===  ==================  ======================================================
+bit  cause               set when
+===  ==================  ======================================================
+0    record threshold    after a write-pointer advance, ``RING_WRPTR -
+                         RING_RDPTR`` (unsigned, 32 bits) is at least
+                         IRQ_THRESHOLD
+1    ring halted         an error response halts the ring
+2    records dropped     RING_DROPS counts a drop (also once it saturates)
+3    ingest gap          an event of kind 1, 3 or 4 (gap, time-base break, ring
+                         overrun) is posted
+4    front-end restart   an event of kind 2 is posted
+5    admission refused   a CH_ENABLE write gets any status but accepted
+===  ==================  ======================================================
+
+Events set causes 3 and 4 in both clients. The record cause compares the
+pointers as they are three cycles after the advance, so a RING_RDPTR write
+that lands within those cycles may or may not be taken into account.
+
+Host commands
+^^^^^^^^^^^^^
+
+Channel page accesses and enable writes reach the scheduler as host commands
+(``cmd_t`` with source host). The two ports share one host lane, granted
+round robin, and only one host command is outstanding at a time. A command
+carries the requesting client, the global channel and a generation of zero.
+
+=====================  ==============  ===========================  ============
+access                 op              word                         data
+=====================  ==============  ===========================  ============
+page write, 0x00-0x40  cfg write       byte offset / 4              write data
+page write, 0x80-0x90  ctl write       byte offset / 4              write data
+page read, 0x00-0x40   cfg read        byte offset / 4              zero
+page read, 0x80-0x90   ctl read        byte offset / 4              zero
+STATE read             state read      0x30                         zero
+CH_ENABLE write        enable          0                            zero
+CH_DISABLE write       disable         0                            zero
+=====================  ==============  ===========================  ============
+
+The response status ``accepted`` gives OKAY with the response data for a
+read, and every other status gives SLVERR with zero data. The port checks the
+fields of a page write before it sends anything. A write with reserved bits
+set, a value out of range, code outside the partition, a write to STATE, or
+a structural write to a channel that the scheduler reports enabled or
+draining gets SLVERR without a command.
+
+Channel page
+^^^^^^^^^^^^
+
+Channel ``c`` of the client has its page at ``0x10000 + 0x100 c``. Structural
+registers can be written only while the channel is disabled and not draining
+(SLVERR otherwise). Live registers can be written at any time after the lock.
+All of them read back the last written value.
+
+=======  ==========  ==========  ===========================================================
+offset   name        kind        fields
+=======  ==========  ==========  ===========================================================
+0x00     MODE        structural  [0] boc, [1] pilot, [2] decimated
+0x04     PRIM        structural  [14:0] primary code base word, [29:16] ``L - 1``
+0x08     DATA        structural  [14:0] data code base word
+0x0C     SEC         structural  [14:0] secondary code base word, [27:16] ``Ls - 1``
+0x10     DUMP        structural  [13:0] ``D - 1``
+0x14     INIT_CODE   structural  [13:0] initial chip, [27:16] initial secondary index
+0x18     INIT_FRAC   structural  [31:0] initial code fraction
+0x1C     INIT_CARR   structural  [31:0] initial carrier phase
+0x20     START       structural  [31:0] start block
+0x40     TRACK       live        [2:0] ``N``, [7:3] coherent epochs ``K`` (1 to 20), [8] raw dump records
+0x80     FREQ_LO     control     [31:0] carrier frequency bits 31:0
+0x84     FREQ_HI     control     [15:0] carrier frequency bits 47:32; the write issues a carrier command
+0x88     RATE        control     [31:0] signed frequency change per 256 raw samples
+0x8C     CODE_RATE   control     [26:0] code rate in 2^-32 chip per raw sample
+0x90     SLEW        control     [31:0] signed code slew in 2^-16 chip; the write issues a slew command
+0xC0     STATE       RO          [0] enabled, [1] draining, [5:2] generation, [7:6] decimation phase
+=======  ==========  ==========  ===========================================================
+
+Control registers are live. Software writes FREQ_LO before FREQ_HI, because
+the engine loads the whole frequency word when it sees the new carrier
+command. Code base words are relative to the client's code partition. A write
+of PRIM, DATA or SEC whose code does not lie wholly inside the partition gets
+SLVERR. For PRIM that means ``base + ceil(L / 32)`` must not exceed
+ALLOC_CODE, for SEC ``base + ceil(Ls / 32)``, and for DATA ``base`` must be
+below it. A field value outside its range (``N`` 2 to 4, ``K`` 1 to 20,
+reserved bits set) gets SLVERR as well. Offsets not in the table get SLVERR.
+
+Commands from the host, the loop engine and the search engine meet in the
+scheduler's command port. It serves them round robin between the sources,
+and commands to one channel complete in arrival order. A host write that
+reaches a channel page in the cycle its visit starts is seen by that visit
+only if it completed before the scheduler read the context.
+
+Code memory
+^^^^^^^^^^^
+
+Word ``w`` of the client's code partition is at ``0x20000 + 4 w`` and holds
+chips ``32 k`` to ``32 k + 31`` of whatever code is placed there, chip ``j``
+at bit ``j mod 32``. Engine reads take priority over host accesses, which
+wait at most one visit's window reads (a few cycles). The two ports share one
+host request to the code memory, granted round robin, and a write is
+answered only after the memory has acknowledged it.
+
+Records
+-------
+
+Every record is 64 bytes, written as one burst to the owner's ring at
+``RING_BASE + 64 (RING_WRPTR mod 2^RING_SIZE)``. A record is a 512-bit
+little-endian vector: beat ``k`` carries bits ``64k + 63 .. 64k``. Bits 3:0
+hold the type and bit 4 is the gap flag, set on the first record written after
+one or more of the client's records were dropped. Bits not listed in a
+layout are zero.
+
+====  ==============
+type  record
+====  ==============
+1     tick
+2     tracking
+3     raw dump
+4     search result
+5     event
+====  ==============
+
+Raw dump (type 3), written for each dump of a channel with TRACK[8] set:
+
+==========  ==================================================================
+bits        field
+==========  ==================================================================
+3:0         type, 3
+4           gap
+5           invalid
+6           saturated
+7           span
+8           reserved, zero
+11:9        ``N``
+18:12       channel, relative to the client
+22:19       generation
+31:23       epoch count bits 8:0
+32 + 48 j   correlator ``j`` I, 24 bits, then Q, 24 bits, for ``j`` = 0 to 9
+==========  ==================================================================
+
+Correlators 0 to 8 are taps -4 to +4 quarter chip and correlator 9 is the data
+arm. Taps outside ``4 - N .. 4 + N`` are zero. The skipped-epoch count of a
+span dump is not carried, so software that needs it compares epoch counts.
+
+Event (type 5), written to both clients:
+
+==========  ==================================================================
+bits        field
+==========  ==================================================================
+3:0         type, 5
+4           gap
+11:8        kind: 1 ingest gap, 2 front-end restart, 3 time-base break, 4 ring overrun
+63:32       count of missing samples (kind 1 and 3, zero otherwise)
+103:64      sample index at which the event took effect
+==========  ==================================================================
+
+Rings
+^^^^^
+
+Each client's records pass through its own eight-record FIFO. Records of one
+client are written in the order they were made, and an event made in the
+same cycle as a dump comes first. When a record reaches the head of the FIFO
+and no burst of the client is outstanding, it is taken: it is dropped if the
+ring is disabled or halted, or if ``RING_WRPTR - RING_RDPTR`` (unsigned, 32
+bits) is at least ``2^RING_SIZE``, and written otherwise. The ring write
+pointer advances only after the burst's OKAY response, so software never
+reads a record that is not in memory. The take uses pointer and ring register
+values that are at least two cycles old, and it waits two cycles after any of
+them changes, so a RING_RDPTR write is honoured by every take that starts
+three or more cycles after it.
+
+A record is also dropped when it is made while the ring is disabled or
+halted, or while the FIFO is full. Every drop is counted in RING_DROPS, and
+the next record written carries the gap flag. An error response halts the
+ring (RING_CTRL[1]), raises cause 1 and counts the record as dropped, because
+it is not written again. Writing 1 to RING_CTRL[1] restarts the ring, and a
+halt in the same cycle wins. RING_BASE and RING_SIZE are read when a record
+is taken, so software changes them only while the ring is disabled and its
+last burst has been answered.
+
+For example, records 0 to 3 of an eight-record ring (``RING_SIZE = 3``) go
+to ``RING_BASE`` plus 0, 64, 128 and 192, and software that has read all four
+writes 4 to RING_RDPTR. With eight records unread the ring is full, so the
+next record is dropped and the one written after it has its gap flag set.
+
+The manager shares bursts between the clients by weighted round robin with
+the weights of PART_BUS_W (0 counts as 1). While both clients have records
+waiting, client ``c`` gets ``W_c`` of every ``W_0 + W_1`` bursts. The client
+whose turn it is keeps it while it waits for its own response, and a client
+with nothing waiting passes the turn.

@@ -1,0 +1,56 @@
+Overview
+========
+
+Shaoxing-GNSS takes 4-bit complex samples from an L1 front end, correlates
+them in 128 time-shared channels and writes measurement records for two
+software clients, who share the block but can neither see nor slow each
+other. The block has seven units. The sample ingest, the scheduler, the
+correlator engine and the client ports are built. The discriminators, the
+loop engine and the search engine follow, and their lanes into the
+scheduler's command port are idle until then.
+
+.. code-block:: text
+
+   fe_clk_i                       clk_i (572.88 MHz)
+   4-bit I/Q --> sx_ingest -----> raw and decimated rings ---------+
+                 async FIFO,      block posts                      |
+                 sample counter        |                           v
+                                       v                  +----------------+
+   s0_ AXI4-Lite --+            +-------------+  visits    |    sx_corr     |
+                   |  commands  |  sx_sched   | ---------> | NCO, code mem, |
+   s1_ AXI4-Lite --+--> sx_port | contexts,   | <--------- | 10 correlators |
+                   |            | rounds,     |  writeback | x 8 lanes      |
+   irq_o <---------+            | admission   |            +----------------+
+                   |            +-------------+                   | dumps
+   m_ AXI4 <-------+<---------------------------------------------+
+   (records)        record FIFOs, rings per client
+
+Clocks and resets
+-----------------
+
+``fe_clk_i`` runs at 40.92 MHz and carries one sample per cycle. ``clk_i``
+runs at 572.88 MHz, exactly 14 cycles per sample, and carries every unit and
+all three bus ports. The only data crossing is the asynchronous FIFO in the
+ingest. What a reset of each domain alone does is given in :doc:`interface`.
+
+Budget
+------
+
+A visit takes 36 engine cycles, 32 of compute and four for the context swap,
+so a block of 3,584 cycles holds 99 visits. Admission keeps the demand at 94
+units of full-rate work (376 quarter units), and a round never holds more than
+95 visits. A full-rate dump must reach memory within 7,168 cycles of its last
+sample and a decimated one within 17,920.
+
+=========================  =========================================
+memory                     organisation
+=========================  =========================================
+raw ring                   512 x 64, one read and one write port
+decimated ring             128 x 96, one read and one write port
+code memory                32,768 x 32, one port
+configuration, control     one bank of 128 x 32 per register word
+NCO state                  128 entries, one port
+=========================  =========================================
+
+Every stage holds one wide add or one small multiply, because at the slow
+ASAP7 corner a 32-bit add takes about 1.1 ns of the 1.745 ns cycle.

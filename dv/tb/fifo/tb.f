@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/tb/fifo/tb_fifo.sv

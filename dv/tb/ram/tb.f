@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/tb/ram/tb_ram.sv

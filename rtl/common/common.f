@@ -1,0 +1,7 @@
++incdir+rtl/common
+rtl/common/sx_sync2.sv
+rtl/common/sx_rst_sync.sv
+rtl/common/sx_ram_1p.sv
+rtl/common/sx_ram_1r1w.sv
+rtl/common/sx_fifo.sv
+rtl/common/sx_afifo.sv

@@ -1,0 +1,28 @@
+// Reset synchronizer, asynchronous assertion and release after two flops
+
+`include "sx_assert.svh"
+
+module sx_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic meta_q;
+  logic sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
+    end else begin
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign rst_no = sync_q;
+
+  `SX_ASSERT(ReleaseAfterTwoEdges, $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2))
+
+endmodule

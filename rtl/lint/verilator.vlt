@@ -1,0 +1,25 @@
+`verilator_config
+
+// Every assertion macro reads its reset in "disable iff", which Verilator
+// counts as a synchronous use of an asynchronous reset. The warning names the
+// reset net rather than the assertion, so it can only be waived everywhere.
+lint_off -rule SYNCASYNCNET
+
+// The ASAP7 macro views are port lists only, so their outputs have no driver
+// and their inputs no load. They share one file, as synthesis reads them as a
+// library.
+lint_off -rule UNDRIVEN -file "syn/asap7_macros_bb.v"
+lint_off -rule UNUSEDSIGNAL -file "syn/asap7_macros_bb.v"
+lint_off -rule DECLFILENAME -file "syn/asap7_macros_bb.v"
+
+// The snapshot tap, the tick latch, the search replica port and the ready
+// of the loop and search command lanes feed units that are not part of the
+// block yet (search engine, tick store, loop engine).
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'snap*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'tick_*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'search_*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'cmd_ready'*"
+
+// Package constants also serve the testbenches and the C header check, so
+// some have no user in the RTL.
+lint_off -rule UNUSEDPARAM -file "rtl/common/sx_pkg.sv"

@@ -1,0 +1,3 @@
+rtl/ingest/sx_ingest_fe.sv
+rtl/ingest/sx_ingest_core.sv
+rtl/ingest/sx_ingest.sv

@@ -1,0 +1,5 @@
+rtl/sched/sx_sched_pkg.sv
+rtl/sched/sx_sched_ctx.sv
+rtl/sched/sx_sched_round.sv
+rtl/sched/sx_sched_cmd.sv
+rtl/sched/sx_sched.sv

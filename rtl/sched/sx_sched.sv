@@ -1,0 +1,149 @@
+// Scheduler and budget: channel contexts, rounds of visits to the engine, and
+// the command port that owns enables, admission and every context write.
+
+`include "sx_assert.svh"
+
+module sx_sched
+  import sx_pkg::*;
+  import sx_sched_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  part_t                                  part_i,
+    // block posts from the ingest
+    input  logic                                   post_valid_i,
+    input  post_t                                  post_i,
+    // command port, host, loop and search
+    input  logic   [            2:0]               cmd_valid_i,
+    output logic   [            2:0]               cmd_ready_o,
+    input  cmd_t   [            2:0]               cmd_i,
+    output logic   [            2:0]               rsp_valid_o,
+    output rsp_t                                   rsp_o,
+    // visits to the engine
+    output logic                                   visit_valid_o,
+    input  logic                                   visit_ready_i,
+    output visit_t                                 visit_o,
+    // NCO state writeback
+    input  logic                                   nco_wr_valid_i,
+    input  chan_t                                  nco_wr_chan_i,
+    input  nco_t                                   nco_wr_data_i,
+    // status for the ports
+    output logic   [NumChannels-1:0]               enabled_o,
+    output logic   [NumChannels-1:0]               draining_o,
+    output logic   [ NumClients-1:0][QuarterW-1:0] cost_o
+);
+
+  // Context access
+  logic ctx_ready;
+  logic ctx_read;
+  chan_t ctx_read_chan;
+  logic ctx_fire;
+  logic ctx_req;
+  logic ctx_we;
+  chan_t ctx_chan;
+  bank_e ctx_bank;
+  reg_t ctx_wdata;
+  logic ctx_gnt;
+  cfg_t ctx_cfg;
+  ctl_t ctx_ctl;
+  nco_t ctx_nco;
+
+  // Channel state
+  logic [NumChannels-1:0] enabled;
+  logic [NumChannels-1:0] decim;
+  logic [NumChannels-1:0][PhaseW-1:0] phase;
+  gen_t [NumChannels-1:0] gen;
+  logic [NumChannels-1:0] in_engine;
+  logic first_set;
+  chan_t first_chan;
+  logic unused_part;
+
+  // Code partition belongs to the engine
+  assign unused_part = ^part_i.code_split;
+
+  sx_sched_ctx u_ctx (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ready_o       (ctx_ready),
+      .visit_read_i  (ctx_read),
+      .visit_chan_i  (ctx_read_chan),
+      .visit_fire_o  (ctx_fire),
+      .cmd_req_i     (ctx_req),
+      .cmd_we_i      (ctx_we),
+      .cmd_chan_i    (ctx_chan),
+      .cmd_bank_i    (ctx_bank),
+      .cmd_wdata_i   (ctx_wdata),
+      .cmd_gnt_o     (ctx_gnt),
+      .cfg_o         (ctx_cfg),
+      .ctl_o         (ctx_ctl),
+      .nco_o         (ctx_nco),
+      .nco_wr_valid_i(nco_wr_valid_i),
+      .nco_wr_chan_i (nco_wr_chan_i),
+      .nco_wr_data_i (nco_wr_data_i)
+  );
+
+  sx_sched_round u_round (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .chan_split_i  (part_i.chan_split),
+      .post_valid_i  (post_valid_i),
+      .post_i        (post_i),
+      .enabled_i     (enabled),
+      .decim_i       (decim),
+      .phase_i       (phase),
+      .gen_i         (gen),
+      .first_set_i   (first_set),
+      .first_chan_i  (first_chan),
+      .in_engine_o   (in_engine),
+      .ctx_read_o    (ctx_read),
+      .ctx_chan_o    (ctx_read_chan),
+      .ctx_fire_i    (ctx_fire),
+      .cfg_i         (ctx_cfg),
+      .ctl_i         (ctx_ctl),
+      .nco_i         (ctx_nco),
+      .nco_wr_valid_i(nco_wr_valid_i),
+      .nco_wr_chan_i (nco_wr_chan_i),
+      .visit_valid_o (visit_valid_o),
+      .visit_ready_i (visit_ready_i),
+      .visit_o       (visit_o)
+  );
+
+  sx_sched_cmd u_cmd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .locked_i    (part_i.locked),
+      .chan_split_i(part_i.chan_split),
+      .quota_i     ({part_i.quota1, part_i.quota0}),
+      .cmd_valid_i (cmd_valid_i),
+      .cmd_ready_o (cmd_ready_o),
+      .cmd_i       (cmd_i),
+      .rsp_valid_o (rsp_valid_o),
+      .rsp_o       (rsp_o),
+      .ctx_ready_i (ctx_ready),
+      .ctx_req_o   (ctx_req),
+      .ctx_we_o    (ctx_we),
+      .ctx_chan_o  (ctx_chan),
+      .ctx_bank_o  (ctx_bank),
+      .ctx_wdata_o (ctx_wdata),
+      .ctx_gnt_i   (ctx_gnt),
+      .ctx_cfg_i   (ctx_cfg),
+      .ctx_ctl_i   (ctx_ctl),
+      .in_engine_i (in_engine),
+      .enabled_o   (enabled),
+      .decim_o     (decim),
+      .phase_o     (phase),
+      .gen_o       (gen),
+      .first_set_o (first_set),
+      .first_chan_o(first_chan),
+      .cost_o      (cost_o)
+  );
+
+  assign enabled_o  = enabled;
+  assign draining_o = in_engine & ~enabled;
+
+  `SX_ASSERT(DrainingNotEnabled, (draining_o & enabled_o) == '0)
+  `SX_ASSERT(CostWithinTotal, 32'(cost_o[0]) + 32'(cost_o[1]) <= TotalQuarters)
+  `SX_ASSERT_KNOWN(VisitValidKnown, visit_valid_o)
+  `SX_ASSERT_KNOWN(ResponseValidKnown, rsp_valid_o)
+
+endmodule

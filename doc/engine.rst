@@ -5,8 +5,8 @@ The engine (``sx_corr``) correlates one channel over one block per visit. A
 full-rate visit takes the 256 raw samples of one block, and a decimated visit
 takes the 256 decimated samples of four consecutive blocks (a group). Each
 visit runs 32 compute cycles of eight lanes, one channel sample per lane, and
-four more cycles for the context swap, so the engine accepts a new visit every
-36 cycles. The next visit's preparation (span advance, commands, code windows)
+four more cycles for the context swap, so the engine accepts a new visit at
+least every 36 cycles. The next visit's preparation (span advance, commands, code windows)
 runs while the current visit computes, and the current visit's writeback runs
 after its last compute cycle.
 
@@ -177,7 +177,8 @@ engine takes these steps in order.
    ``init_chip`` and ``init_frac``, secondary index ``init_sec``, epoch count
    0, ``nb = start_block``, ``N = taps_n``, cleared accumulators, and both
    command numbers taken as applied. The invalid flag follows the table above.
-2. *No-op.* If ``b0 < nb`` the visit changes nothing and writes the state
+2. *No-op.* Block numbers wrap at 2^32, so ``b0 - nb`` is taken as a signed
+   32-bit difference here and in step 3. If ``b0 < nb`` the visit changes nothing and writes the state
    back as it is (after step 1). A channel is visited before its start block
    this way, and a decimated channel whose start block falls inside a group
    waits for the next group.
@@ -190,9 +191,13 @@ engine takes these steps in order.
    epoch count are not changed by a slew. Both applied numbers are updated.
    A write to any other control word changes only that word, so a pending
    slew or frequency command stays pending across it.
-5. *Void check.* If any block from ``b0`` to ``b1`` is void in the ring, or
-   has been overwritten, the visit computes nothing and advances the channel
-   across those blocks as a span.
+5. *Void check.* Every block ``b`` from ``b0`` to ``b1`` must be readable:
+   its ring slot holds tag ``b[11:4]``, is not void, and ``b`` lies 1 to 14
+   blocks behind the block being filled. The 14 rather than 15 keeps one
+   block of margin, because the ingest starts overwriting a slot as soon as it
+   enters it and the compute reads the block some cycles after this check.
+   Otherwise the visit computes nothing and advances the channel across
+   ``b0`` to ``b1`` as a span.
 6. *Compute.* Otherwise the samples are correlated as above.
 7. *Writeback.* ``nb = b1 + 1`` (after steps 3 to 6), the phase and frequency
    are advanced (for a computed visit), and the state is written back.
@@ -231,7 +236,9 @@ fraction ``r_n mod 2^32``, the secondary index and epoch count that sample
 centred 1.5 raw samples after its first, so a decimated channel subtracts
 ``floor(3 Cs / 8)`` from the latched code phase (modulo ``L`` chips) and
 ``floor(3 S / 8)`` (``S`` signed) from the latched phase. A visit that did not
-compute (no-op, span or void) latches with the invalid flag.
+compute (no-op or void), or that began with a span advance, latches with the
+invalid flag. The epoch flags do not affect the latch, because a slew or the
+first epoch after an enable leaves the NCO state exact.
 
 Visit pipeline
 --------------

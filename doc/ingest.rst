@@ -100,9 +100,9 @@ stored there (the tag) and a void flag. A slot takes block ``b``'s tag when
 the first sample of ``b`` is written, or when a gap or restart touches ``b``.
 A gap that touches more than one block on a slot leaves the last one's tag.
 The void flag is cleared by the first sample of a block unless a gap or
-restart already voided that block. The engine treats block ``b`` as readable
-only when the tag of slot ``b mod 16`` equals ``b[11:4]``, the slot is not
-void, and ``b`` is at least one whole block behind the block being written.
+restart already voided that block. The engine's rule for a readable block
+(tag, void flag and distance from the block being written) is given in
+:doc:`engine`, step 5 of a visit.
 
 Posts
 -----

@@ -209,6 +209,7 @@ package sx_pkg;
     logic                        decim;
     logic                        boc;
     visit_mode_e                 mode;
+    logic                        spanned;
     logic                        tick;
     logic [9:0]                  tick_offset;
     logic [ChipW-1:0]            prim_len_m1;

@@ -1,0 +1,299 @@
+// Adder trees and 24-bit saturating accumulators of the correlator engine.
+// Every cycle the eight lanes are split by their epoch side, so the lanes of
+// the epoch in progress and those of the epoch that opens at the boundary go
+// through separate trees and separate accumulators. The writeback then reads
+// both banks once the last cycle of the visit has been added.
+
+`include "sx_assert.svh"
+
+module sx_corr_acc
+  import sx_pkg::*;
+#(
+    localparam int unsigned TrigW = 4,
+    localparam int unsigned WipeW = DecSampleW + TrigW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Wiped samples from the lanes
+    input logic                                 wipe_valid_i,
+    input logic                                 wipe_slot_i,
+    input logic                                 wipe_first_i,
+    input logic                                 wipe_last_i,
+    input logic                                 wipe_compute_i,
+    input logic [LanesPerWord-1:0][  WipeW-1:0] wipe_i_i,
+    input logic [LanesPerWord-1:0][  WipeW-1:0] wipe_q_i,
+    input logic [LanesPerWord-1:0][  WipeW-1:0] wipe_neg_i_i,
+    input logic [LanesPerWord-1:0][  WipeW-1:0] wipe_neg_q_i,
+    input logic [LanesPerWord-1:0][NumCorr-1:0] wipe_negate_i,
+    input logic [LanesPerWord-1:0]              wipe_new_epoch_i,
+
+    // Epoch in progress at the start of the visit
+    output logic                init_slot_o,
+    input  corr_t [NumCorr-1:0] init_acc_i,
+    input  logic                init_sat_i,
+
+    // Accumulators after the last cycle of a visit
+    output logic                done_valid_o,
+    output logic                done_slot_o,
+    output corr_t [NumCorr-1:0] old_acc_o,
+    output logic                old_sat_o,
+    output corr_t [NumCorr-1:0] new_acc_o,
+    output logic                new_sat_o
+);
+
+  localparam int unsigned PairW = WipeW + 1;
+  localparam int unsigned QuadW = WipeW + 2;
+  localparam int unsigned SumW = WipeW + 3;
+  localparam int unsigned NumPairs = LanesPerWord / 2;
+  localparam int unsigned NumQuads = LanesPerWord / 4;
+  localparam int unsigned NumParts = 2;
+  localparam int unsigned PartI = 0;
+  localparam int unsigned PartQ = 1;
+
+  typedef logic signed [WipeW-1:0] wipe_t;
+  typedef logic signed [PairW-1:0] pair_t;
+  typedef logic signed [QuadW-1:0] quad_t;
+  typedef logic signed [SumW-1:0] sum_t;
+
+  typedef struct packed {
+    logic valid;
+    logic slot;
+    logic first;
+    logic last;
+    logic compute;
+  } token_t;
+
+  typedef struct packed {
+    acc_t value;
+    logic clamped;
+  } sat_result_t;
+
+  function automatic sat_result_t saturating_add(acc_t acc, sum_t addend);
+    logic signed [AccW:0] wide;
+    wide = (AccW + 1)'(acc) + (AccW + 1)'(addend);
+    if (wide[AccW] != wide[AccW-1]) begin
+      return
+      '{
+          value: wide[AccW] ? {1'b1, {(AccW - 1) {1'b0}}} : {1'b0, {(AccW - 1) {1'b1}}},
+          clamped: 1'b1
+      }
+      ;
+    end
+    return '{value: wide[AccW-1:0], clamped: 1'b0};
+  endfunction
+
+  // Lane products, split by epoch side
+  wipe_t [LanesPerWord-1:0][NumCorr-1:0][NumParts-1:0] old_product;
+  wipe_t [LanesPerWord-1:0][NumCorr-1:0][NumParts-1:0] new_product;
+
+  always_comb begin
+    for (int lane = 0; lane < LanesPerWord; lane++) begin
+      for (int corr = 0; corr < NumCorr; corr++) begin
+        wipe_t product_i;
+        wipe_t product_q;
+
+        product_i = wipe_negate_i[lane][corr] ? wipe_neg_i_i[lane] : wipe_i_i[lane];
+        product_q = wipe_negate_i[lane][corr] ? wipe_neg_q_i[lane] : wipe_q_i[lane];
+        old_product[lane][corr][PartI] = wipe_new_epoch_i[lane] ? '0 : product_i;
+        old_product[lane][corr][PartQ] = wipe_new_epoch_i[lane] ? '0 : product_q;
+        new_product[lane][corr][PartI] = wipe_new_epoch_i[lane] ? product_i : '0;
+        new_product[lane][corr][PartQ] = wipe_new_epoch_i[lane] ? product_q : '0;
+      end
+    end
+  end
+
+  // Tree level 1
+  token_t pair_token_q;
+  pair_t [NumPairs-1:0][NumCorr-1:0][NumParts-1:0] old_pair_q;
+  pair_t [NumPairs-1:0][NumCorr-1:0][NumParts-1:0] new_pair_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_token_q <= '0;
+    end else begin
+      pair_token_q <= '{
+          valid: wipe_valid_i,
+          slot: wipe_slot_i,
+          first: wipe_first_i,
+          last: wipe_last_i,
+          compute: wipe_compute_i
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      for (int corr = 0; corr < NumCorr; corr++) begin
+        for (int part = 0; part < NumParts; part++) begin
+          old_pair_q[pair][corr][part] <= PairW'(old_product[2*pair][corr][part]) +
+              PairW'(old_product[2*pair+1][corr][part]);
+          new_pair_q[pair][corr][part] <= PairW'(new_product[2*pair][corr][part]) +
+              PairW'(new_product[2*pair+1][corr][part]);
+        end
+      end
+    end
+  end
+
+  // Tree level 2
+  token_t quad_token_q;
+  quad_t [NumQuads-1:0][NumCorr-1:0][NumParts-1:0] old_quad_q;
+  quad_t [NumQuads-1:0][NumCorr-1:0][NumParts-1:0] new_quad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quad_token_q <= '0;
+    end else begin
+      quad_token_q <= pair_token_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int quad = 0; quad < NumQuads; quad++) begin
+      for (int corr = 0; corr < NumCorr; corr++) begin
+        for (int part = 0; part < NumParts; part++) begin
+          old_quad_q[quad][corr][part] <= QuadW'(old_pair_q[2*quad][corr][part]) +
+              QuadW'(old_pair_q[2*quad+1][corr][part]);
+          new_quad_q[quad][corr][part] <= QuadW'(new_pair_q[2*quad][corr][part]) +
+              QuadW'(new_pair_q[2*quad+1][corr][part]);
+        end
+      end
+    end
+  end
+
+  // Tree level 3
+  token_t sum_token_q;
+  sum_t [NumCorr-1:0][NumParts-1:0] old_sum_q;
+  sum_t [NumCorr-1:0][NumParts-1:0] new_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_token_q <= '0;
+    end else begin
+      sum_token_q <= quad_token_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int corr = 0; corr < NumCorr; corr++) begin
+      for (int part = 0; part < NumParts; part++) begin
+        old_sum_q[corr][part] <= SumW'(old_quad_q[0][corr][part]) +
+            SumW'(old_quad_q[1][corr][part]);
+        new_sum_q[corr][part] <= SumW'(new_quad_q[0][corr][part]) +
+            SumW'(new_quad_q[1][corr][part]);
+      end
+    end
+  end
+
+  // Accumulate with saturation
+  assign init_slot_o = sum_token_q.slot;
+
+  corr_t [NumCorr-1:0] old_acc_q;
+  corr_t [NumCorr-1:0] old_acc_d;
+  corr_t [NumCorr-1:0] new_acc_q;
+  corr_t [NumCorr-1:0] new_acc_d;
+  logic old_sat_q;
+  logic old_sat_d;
+  logic new_sat_q;
+  logic new_sat_d;
+  logic accumulate;
+
+  assign accumulate = sum_token_q.valid && sum_token_q.compute;
+
+  always_comb begin
+    corr_t [NumCorr-1:0] old_base;
+    corr_t [NumCorr-1:0] new_base;
+    logic old_clamped;
+    logic new_clamped;
+
+    old_base = sum_token_q.first ? init_acc_i : old_acc_q;
+    new_base = sum_token_q.first ? '0 : new_acc_q;
+    old_clamped = 1'b0;
+    new_clamped = 1'b0;
+
+    for (int corr = 0; corr < NumCorr; corr++) begin
+      sat_result_t old_i;
+      sat_result_t old_q;
+      sat_result_t new_i;
+      sat_result_t new_q;
+
+      old_i = saturating_add(old_base[corr].i, old_sum_q[corr][PartI]);
+      old_q = saturating_add(old_base[corr].q, old_sum_q[corr][PartQ]);
+      new_i = saturating_add(new_base[corr].i, new_sum_q[corr][PartI]);
+      new_q = saturating_add(new_base[corr].q, new_sum_q[corr][PartQ]);
+
+      old_acc_d[corr] = '{q: old_q.value, i: old_i.value};
+      new_acc_d[corr] = '{q: new_q.value, i: new_i.value};
+      old_clamped = old_clamped | old_i.clamped | old_q.clamped;
+      new_clamped = new_clamped | new_i.clamped | new_q.clamped;
+    end
+
+    old_sat_d = (sum_token_q.first ? init_sat_i : old_sat_q) | old_clamped;
+    new_sat_d = (sum_token_q.first ? 1'b0 : new_sat_q) | new_clamped;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accumulate) begin
+      old_acc_q <= old_acc_d;
+      new_acc_q <= new_acc_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_sat_q <= 1'b0;
+      new_sat_q <= 1'b0;
+    end else if (accumulate) begin
+      old_sat_q <= old_sat_d;
+      new_sat_q <= new_sat_d;
+    end
+  end
+
+  // Visit done
+  logic done_valid_q;
+  logic done_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_slot_q  <= 1'b0;
+    end else begin
+      done_valid_q <= sum_token_q.valid && sum_token_q.last;
+      done_slot_q  <= sum_token_q.slot;
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_slot_o  = done_slot_q;
+  assign old_acc_o    = old_acc_q;
+  assign old_sat_o    = old_sat_q;
+  assign new_acc_o    = new_acc_q;
+  assign new_sat_o    = new_sat_q;
+
+  // Visits never interleave in the trees
+`ifdef SX_ASSERTIONS_ON
+  logic open_q;
+  logic done_compute_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q         <= 1'b0;
+      done_compute_q <= 1'b0;
+    end else begin
+      if (sum_token_q.valid) begin
+        open_q <= !sum_token_q.last;
+      end
+      done_compute_q <= sum_token_q.compute;
+    end
+  end
+
+  `SX_ASSERT(FirstOnlyBetweenVisits, sum_token_q.valid && sum_token_q.first |-> !open_q)
+  `SX_ASSERT(MiddleOnlyInVisit, sum_token_q.valid && !sum_token_q.first |-> open_q)
+  `SX_ASSERT(SameSlotInVisit,
+             sum_token_q.valid && !sum_token_q.first |-> sum_token_q.slot == done_slot_q)
+  `SX_ASSERT(NoComputeGap, open_q |-> sum_token_q.valid)
+  `SX_ASSERT_KNOWN(DoneKnown, done_valid_o)
+  `SX_ASSERT_KNOWN(AccKnown, done_valid_o && done_compute_q ? {old_acc_o, new_acc_o} : '0)
+`endif
+
+endmodule

@@ -1,0 +1,579 @@
+// Preparation of one visit for the compute lanes: init, no-op check, span
+// advance, carrier and slew commands, the void check and the code windows.
+// A visit does the arithmetic in its own register, then moves to the output
+// register, where its code windows are read in while the next visit does its
+// arithmetic, so the stages overlap although one visit takes up to about 40
+// cycles. Void visits are advanced across their own blocks here and reach the
+// compute side only for writeback.
+
+`include "sx_assert.svh"
+
+module sx_corr_prep
+  import sx_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  part_t                                  part_i,
+    // Visits from the scheduler
+    input  logic                                   visit_valid_i,
+    output logic                                   visit_ready_o,
+    input  visit_t                                 visit_i,
+    // Ring slot state from the ingest
+    input  logic   [RingBlocks-1:0][BlockTagW-1:0] blk_tag_i,
+    input  logic   [RingBlocks-1:0]                blk_void_i,
+    input  block_t                                 fill_block_i,
+    // Prepared visit to the compute side
+    output logic                                   prep_valid_o,
+    input  logic                                   prep_ready_i,
+    output prep_t                                  prep_o,
+    // Epoch closed by a span advance
+    output logic                                   span_dump_valid_o,
+    output dump_t                                  span_dump_o,
+    // Host code memory port
+    input  logic                                   code_req_valid_i,
+    output logic                                   code_req_ready_o,
+    input  logic                                   code_req_we_i,
+    input  logic   [ CodeAddrW-1:0]                code_req_addr_i,
+    input  logic   [ CodeWordW-1:0]                code_req_wdata_i,
+    output logic                                   code_rsp_valid_o,
+    output logic   [ CodeWordW-1:0]                code_rsp_rdata_o,
+    // Search replica reads
+    input  logic                                   search_req_valid_i,
+    output logic                                   search_req_ready_o,
+    input  logic   [ CodeAddrW-1:0]                search_req_addr_i,
+    output logic                                   search_rsp_valid_o,
+    output logic   [ CodeWordW-1:0]                search_rsp_rdata_o
+);
+
+  localparam int unsigned LenW = ChipW + 1;
+  localparam int unsigned SpanBlocksW = 24;
+  localparam int unsigned CodeRateUsedW = 27;
+  localparam int unsigned CrossedW = 24;
+  localparam int unsigned SkippedW = 16;
+  localparam int unsigned AdvanceW = CodeFracW + 6;
+  localparam int unsigned RelAddrW = CodeAddrW + 1;
+
+  // A block counts as overwritten one block before the ingest reaches its
+  // slot again. The compute lanes read the block a few visit periods after
+  // this check, and the ingest rewrites a slot from the moment it enters it.
+  localparam int unsigned ReadableBehind = RingBlocks - 2;
+
+  typedef enum logic [3:0] {
+    PrepIdle,
+    PrepInit,
+    PrepSpan,
+    PrepCommand,
+    PrepPhase,
+    PrepVoidAdvance,
+    PrepVoidStep,
+    PrepVoidWrap,
+    PrepOut
+  } prep_state_e;
+
+  prep_state_e state_q;
+  prep_state_e state_d;
+
+  logic active_q;
+  visit_t visit_q;
+  nco_t nco;
+  nco_t nco_d;
+  block_t first_block_q;
+  block_t ahead;
+  logic noop_q;
+  logic span_q;
+  logic [SpanBlocksW-1:0] blocks_q;
+  logic span_start_q;
+  logic readable_q;
+  logic [ChipW-1:0] chip_mod_q;
+  logic [ChipW-1:0] chip_mod_d;
+  logic carry_q;
+  logic [LenW-1:0] chip_sum_q;
+  logic [LenW-1:0] mod_sum_q;
+  logic [AdvanceW-1:0] advance_q;
+  logic [LenW-1:0] chip_total_q;
+
+  logic [LenW-1:0] len;
+  logic [LenW-1:0] dump_len;
+  logic [CodeRateUsedW-1:0] code_rate;
+  logic accept;
+
+  // Span unit
+  logic span_done;
+  logic [ChipW-1:0] span_chip;
+  logic [CodeFracW-1:0] span_frac;
+  logic [SecW-1:0] span_sec;
+  logic [CrossedW-1:0] span_crossed;
+  logic [ChipW-1:0] span_chip_mod;
+  logic [ChipW-1:0] span_start_mod;
+  logic [CarrPhaseW-1:0] span_phase;
+  logic signed [CarrFreqW-1:0] span_freq;
+  logic [ChipW-1:0] slew_mod_len;
+  logic [ChipW-1:0] slew_mod_dump;
+
+  // Windows and code memory
+  logic window_start;
+  logic window_done;
+  logic [WindowChips-1:0] pilot_window;
+  logic [WindowChips-1:0] data_window;
+  logic [2:0] sec_window;
+  logic read_valid;
+  logic read_ready;
+  logic read_client;
+  logic [RelAddrW-1:0] read_addr;
+  logic read_rsp_valid;
+  logic [CodeWordW-1:0] read_rsp_data;
+
+  logic readable;
+  logic [CodeFracW:0] slewed;
+  logic signed [CarrFreqW-1:0] rate_wide;
+  logic dump_now;
+  dump_t dump_d;
+  logic span_dump_valid_q;
+  dump_t span_dump_q;
+  logic prep_valid_q;
+  logic filling_q;
+  logic prep_load;
+  prep_t prep_q;
+  prep_t prep_d;
+
+  assign nco = visit_q.nco;
+  assign len = LenW'(visit_q.cfg.prim_len_m1) + 1'b1;
+  assign dump_len = LenW'(visit_q.cfg.dump_len_m1) + 1'b1;
+  assign code_rate = visit_q.ctl.code_rate[CodeRateUsedW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign visit_ready_o = active_q && state_q == PrepIdle;
+  assign accept = visit_valid_i && visit_ready_o;
+
+  // Reported taps of a closed epoch
+  function automatic logic [NumCorr-1:0][2*AccW-1:0] report_taps(
+      logic [NumCorr-1:0][2*AccW-1:0] acc, logic [TapsW-1:0] taps);
+    logic [NumCorr-1:0][2*AccW-1:0] reported;
+    reported = acc;
+    for (int unsigned i = 0; i < NumTaps; i++) begin
+      if (TapsW'(i < 4 ? 4 - i : i - 4) > taps) begin
+        reported[i] = '0;
+      end
+    end
+    return reported;
+  endfunction
+
+  // Ring check of blocks b0 .. b1
+  always_comb begin
+    block_t behind;
+    logic [11:0] low;
+    logic [3:0] slot;
+
+    behind = fill_block_i - visit_q.block;
+    readable = behind != '0 &&
+        behind <= block_t'(visit_q.cfg.decim ? ReadableBehind - 3 : ReadableBehind);
+    for (int unsigned j = 0; j < 4; j++) begin
+      low  = visit_q.block[11:0] - 12'(j);
+      slot = low[3:0];
+      if (j == 0 || visit_q.cfg.decim) begin
+        if (blk_tag_i[slot] != low[11:4] || blk_void_i[slot]) begin
+          readable = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Next NCO state
+  assign slewed = {1'b0, nco.code_frac} + {1'b0, visit_q.ctl.slew[15:0], 16'b0};
+  assign rate_wide = {
+    {(CarrFreqW - CarrRateW) {visit_q.ctl.carr_rate[CarrRateW-1]}}, visit_q.ctl.carr_rate
+  };
+
+  always_comb begin
+    logic [LenW-1:0] total;
+    logic [LenW-1:0] mod_total;
+    logic [5:0] advance_chips;
+    logic [23:0] carr_step;
+
+    nco_d = nco;
+    chip_mod_d = chip_mod_q;
+    dump_now = 1'b0;
+    total = '0;
+    mod_total = '0;
+    advance_chips = advance_q[AdvanceW-1:CodeFracW];
+    carr_step = visit_q.cfg.decim ? nco.carr_freq[37:14] : nco.carr_freq[39:16];
+
+    unique case (state_q)
+      PrepInit: begin
+        if (visit_q.init) begin
+          nco_d = '0;
+          nco_d.carr_phase = visit_q.cfg.init_carr;
+          nco_d.carr_freq = visit_q.ctl.carr_freq;
+          nco_d.code_chip = visit_q.cfg.init_chip;
+          nco_d.code_frac = visit_q.cfg.init_frac;
+          nco_d.sec_index = visit_q.cfg.init_sec;
+          nco_d.next_block = visit_q.cfg.start_block;
+          nco_d.carr_applied = visit_q.ctl.carr_cmd;
+          nco_d.slew_applied = visit_q.ctl.slew_cmd;
+          nco_d.taps_n = visit_q.cfg.taps_n;
+        end
+      end
+
+      PrepSpan: begin
+        if (span_done) begin
+          if (visit_q.init) begin
+            nco_d.epoch_invalid = !(span_start_mod == '0 && nco.code_frac == '0);
+          end
+          chip_mod_d = span_start_mod;
+          if (span_q) begin
+            nco_d.code_chip = span_chip;
+            nco_d.code_frac = span_frac;
+            nco_d.sec_index = span_sec;
+            nco_d.carr_phase = span_phase;
+            nco_d.carr_freq = span_freq;
+            chip_mod_d = span_chip_mod;
+            nco_d.epoch_invalid = 1'b1;
+            nco_d.epoch_span = 1'b1;
+            if (span_crossed != '0) begin
+              dump_now = 1'b1;
+              nco_d.epoch = nco.epoch + EpochW'(span_crossed);
+              nco_d.acc = '0;
+              nco_d.epoch_sat = 1'b0;
+              nco_d.taps_n = visit_q.cfg.taps_n;
+              nco_d.skipped = '0;
+              nco_d.epoch_invalid = !(span_chip_mod == '0 && span_frac == '0);
+              nco_d.epoch_span = nco_d.epoch_invalid;
+            end
+          end
+        end
+      end
+
+      // Commands, slew as whole chips modulo L and D plus the fraction carry
+      PrepCommand: begin
+        if (visit_q.ctl.carr_cmd != nco.carr_applied) begin
+          nco_d.carr_freq = visit_q.ctl.carr_freq;
+          nco_d.carr_applied = visit_q.ctl.carr_cmd;
+        end
+        if (visit_q.ctl.slew_cmd != nco.slew_applied) begin
+          nco_d.code_frac = slewed[CodeFracW-1:0];
+          nco_d.epoch_invalid = 1'b1;
+          nco_d.slew_applied = visit_q.ctl.slew_cmd;
+        end
+      end
+
+      PrepPhase: begin
+        total = chip_sum_q + LenW'(carry_q);
+        mod_total = mod_sum_q + LenW'(carry_q);
+        nco_d.code_chip = ChipW'(total >= len ? total - len : total);
+        chip_mod_d = ChipW'(mod_total >= dump_len ? mod_total - dump_len : mod_total);
+      end
+
+      // Void visit: a span of m blocks, at most one boundary
+      PrepVoidStep: begin
+        mod_total = LenW'(chip_mod_q) + LenW'(advance_chips);
+        nco_d.code_frac = advance_q[CodeFracW-1:0];
+        nco_d.carr_phase = nco.carr_phase + {carr_step, 8'b0};
+        nco_d.carr_freq = nco.carr_freq + (visit_q.cfg.decim ? rate_wide <<< 2 : rate_wide);
+        nco_d.next_block = visit_q.block + 1'b1;
+        nco_d.epoch_invalid = 1'b1;
+        nco_d.epoch_span = 1'b1;
+        chip_mod_d = ChipW'(mod_total);
+        if (mod_total >= dump_len) begin
+          dump_now = 1'b1;
+          chip_mod_d = ChipW'(mod_total - dump_len);
+          nco_d.epoch = nco.epoch + 1'b1;
+          nco_d.acc = '0;
+          nco_d.epoch_sat = 1'b0;
+          nco_d.taps_n = visit_q.cfg.taps_n;
+          nco_d.skipped = '0;
+          nco_d.epoch_invalid = !(mod_total == dump_len && advance_q[CodeFracW-1:0] == '0);
+          nco_d.epoch_span = nco_d.epoch_invalid;
+        end
+      end
+
+      PrepVoidWrap: begin
+        if (chip_total_q >= len) begin
+          nco_d.code_chip = ChipW'(chip_total_q - len);
+          nco_d.sec_index = nco.sec_index == visit_q.cfg.sec_len_m1 ? '0 : nco.sec_index + 1'b1;
+        end else begin
+          nco_d.code_chip = ChipW'(chip_total_q);
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // Span dump, from the epoch in progress before this step
+  always_comb begin
+    logic [CrossedW-1:0] skipped_wide;
+
+    skipped_wide = state_q == PrepSpan ? span_crossed - 1'b1 : '0;
+    dump_d = '0;
+    dump_d.chan = visit_q.chan;
+    dump_d.client = visit_q.client;
+    dump_d.gen = visit_q.gen;
+    dump_d.epoch = nco.epoch;
+    dump_d.taps_n = nco.taps_n;
+    dump_d.invalid = 1'b1;
+    dump_d.saturated = nco.epoch_sat;
+    dump_d.span = 1'b1;
+    dump_d.skipped = skipped_wide[CrossedW-1:SkippedW] != '0 ? '1 : SkippedW'(skipped_wide);
+    dump_d.rec_raw = visit_q.cfg.rec_raw;
+    dump_d.corr = report_taps(nco.acc, nco.taps_n);
+  end
+
+  // Sequence
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      PrepIdle: begin
+        if (accept) begin
+          state_d = PrepInit;
+        end
+      end
+      PrepInit: state_d = PrepSpan;
+      PrepSpan: begin
+        if (span_done) begin
+          state_d = noop_q ? PrepOut : PrepCommand;
+        end
+      end
+      PrepCommand: state_d = PrepPhase;
+      PrepPhase: state_d = readable_q ? PrepOut : PrepVoidAdvance;
+      PrepVoidAdvance: state_d = PrepVoidStep;
+      PrepVoidStep: state_d = PrepVoidWrap;
+      PrepVoidWrap: state_d = PrepOut;
+      PrepOut: begin
+        if (prep_load) begin
+          state_d = PrepIdle;
+        end
+      end
+      default: state_d = PrepIdle;
+    endcase
+  end
+
+  // Blocks from b0 to the channel's next block, negative for a no-op
+  assign ahead = first_block_q - nco_d.next_block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PrepIdle;
+      noop_q <= 1'b0;
+      span_q <= 1'b0;
+      readable_q <= 1'b0;
+      span_start_q <= 1'b0;
+      span_dump_valid_q <= 1'b0;
+      prep_valid_q <= 1'b0;
+      filling_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (state_q == PrepInit) begin
+        noop_q <= ahead[BlockW-1];
+        span_q <= !ahead[BlockW-1] && ahead != '0;
+      end
+      if (state_q == PrepCommand) begin
+        readable_q <= readable;
+      end
+      span_start_q <= state_q == PrepInit;
+      span_dump_valid_q <= dump_now;
+      if (prep_load) begin
+        prep_valid_q <= prep_d.mode != VisitCompute;
+        filling_q <= prep_d.mode == VisitCompute;
+      end else if (window_done) begin
+        prep_valid_q <= 1'b1;
+        filling_q <= 1'b0;
+      end else if (prep_ready_i) begin
+        prep_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Visit and working registers
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      visit_q <= visit_i;
+      first_block_q <= visit_i.cfg.decim ? visit_i.block - block_t'(3) : visit_i.block;
+    end else begin
+      visit_q.nco <= nco_d;
+    end
+    chip_mod_q <= chip_mod_d;
+
+    if (state_q == PrepInit) begin
+      blocks_q <= ahead[SpanBlocksW-1:0];
+    end
+
+    if (state_q == PrepCommand) begin
+      if (visit_q.ctl.slew_cmd != nco.slew_applied) begin
+        carry_q <= slewed[CodeFracW];
+        chip_sum_q <= LenW'(nco.code_chip) + LenW'(slew_mod_len);
+        mod_sum_q <= LenW'(chip_mod_q) + LenW'(slew_mod_dump);
+      end else begin
+        carry_q <= 1'b0;
+        chip_sum_q <= LenW'(nco.code_chip);
+        mod_sum_q <= LenW'(chip_mod_q);
+      end
+    end
+
+    if (state_q == PrepVoidAdvance) begin
+      advance_q <= AdvanceW'(nco.code_frac) +
+          (AdvanceW'(code_rate) << (visit_q.cfg.decim ? 10 : 8));
+    end
+    if (state_q == PrepVoidStep) begin
+      chip_total_q <= LenW'(nco.code_chip) + LenW'(advance_q[AdvanceW-1:CodeFracW]);
+    end
+
+    if (dump_now) begin
+      span_dump_q <= dump_d;
+    end
+
+    // Windows land in the output register when their reads are done
+    if (prep_load) begin
+      prep_q <= prep_d;
+    end else if (window_done) begin
+      prep_q.pilot_window <= pilot_window;
+      prep_q.data_window  <= data_window;
+      prep_q.sec_window   <= sec_window;
+    end
+  end
+
+  // Output record
+  always_comb begin
+    prep_d = '0;
+    prep_d.chan = visit_q.chan;
+    prep_d.client = visit_q.client;
+    prep_d.gen = visit_q.gen;
+    prep_d.block = visit_q.block;
+    prep_d.decim = visit_q.cfg.decim;
+    prep_d.boc = visit_q.cfg.boc;
+    if (noop_q) begin
+      prep_d.mode = VisitNoop;
+    end else if (readable_q) begin
+      prep_d.mode = VisitCompute;
+    end else begin
+      prep_d.mode = VisitVoid;
+    end
+    prep_d.spanned = span_q;
+    prep_d.tick = visit_q.tick;
+    prep_d.tick_offset = visit_q.tick_offset;
+    prep_d.prim_len_m1 = visit_q.cfg.prim_len_m1;
+    prep_d.sec_len_m1 = visit_q.cfg.sec_len_m1;
+    prep_d.dump_len_m1 = visit_q.cfg.dump_len_m1;
+    prep_d.taps_n = visit_q.cfg.taps_n;
+    prep_d.rec_raw = visit_q.cfg.rec_raw;
+    prep_d.carr_rate = visit_q.ctl.carr_rate;
+    prep_d.carr_step = visit_q.cfg.decim ? nco.carr_freq[45:14] : nco.carr_freq[47:16];
+    prep_d.code_step = CodeFracW'(code_rate) << (visit_q.cfg.decim ? 2 : 0);
+    prep_d.chips_to_boundary = dump_len - LenW'(chip_mod_q);
+    prep_d.chips_to_wrap = len - LenW'(nco.code_chip);
+    prep_d.nco = nco;
+  end
+
+  sx_corr_span u_span (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (span_start_q),
+      .span_i          (span_q),
+      .decim_i         (visit_q.cfg.decim),
+      .blocks_i        (blocks_q),
+      .code_rate_i     (code_rate),
+      .chip_i          (nco.code_chip),
+      .frac_i          (nco.code_frac),
+      .sec_i           (nco.sec_index),
+      .prim_len_m1_i   (visit_q.cfg.prim_len_m1),
+      .sec_len_m1_i    (visit_q.cfg.sec_len_m1),
+      .dump_len_m1_i   (visit_q.cfg.dump_len_m1),
+      .carr_phase_i    (nco.carr_phase),
+      .carr_freq_i     (nco.carr_freq),
+      .carr_rate_i     (visit_q.ctl.carr_rate),
+      .slew_chips_i    (visit_q.ctl.slew[SlewW-1-:16]),
+      .done_o          (span_done),
+      .chip_o          (span_chip),
+      .frac_o          (span_frac),
+      .sec_o           (span_sec),
+      .crossed_o       (span_crossed),
+      .chip_mod_dump_o (span_chip_mod),
+      .start_mod_dump_o(span_start_mod),
+      .carr_phase_o    (span_phase),
+      .carr_freq_o     (span_freq),
+      .slew_mod_len_o  (slew_mod_len),
+      .slew_mod_dump_o (slew_mod_dump)
+  );
+
+  // The output register takes a visit once the previous one has left
+  assign prep_load = state_q == PrepOut && !filling_q && (!prep_valid_q || prep_ready_i);
+  assign window_start = prep_load && prep_d.mode == VisitCompute;
+
+  sx_corr_window u_window (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (window_start),
+      .client_i        (visit_q.client),
+      .chip_i          (nco.code_chip),
+      .prim_len_m1_i   (visit_q.cfg.prim_len_m1),
+      .prim_base_i     (visit_q.cfg.prim_base),
+      .data_base_i     (visit_q.cfg.data_base),
+      .sec_i           (nco.sec_index),
+      .sec_len_m1_i    (visit_q.cfg.sec_len_m1),
+      .sec_base_i      (visit_q.cfg.sec_base),
+      .done_o          (window_done),
+      .pilot_window_o  (pilot_window),
+      .data_window_o   (data_window),
+      .sec_window_o    (sec_window),
+      .read_valid_o    (read_valid),
+      .read_ready_i    (read_ready),
+      .read_client_o   (read_client),
+      .read_addr_o     (read_addr),
+      .read_rsp_valid_i(read_rsp_valid),
+      .read_rsp_data_i (read_rsp_data)
+  );
+
+  sx_corr_code_mem u_code_mem (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .code_split_i      (part_i.code_split),
+      .eng_req_valid_i   (read_valid),
+      .eng_req_ready_o   (read_ready),
+      .eng_req_client_i  (read_client),
+      .eng_req_addr_i    (read_addr),
+      .eng_rsp_valid_o   (read_rsp_valid),
+      .eng_rsp_rdata_o   (read_rsp_data),
+      .host_req_valid_i  (code_req_valid_i),
+      .host_req_ready_o  (code_req_ready_o),
+      .host_req_we_i     (code_req_we_i),
+      .host_req_addr_i   (code_req_addr_i),
+      .host_req_wdata_i  (code_req_wdata_i),
+      .host_rsp_valid_o  (code_rsp_valid_o),
+      .host_rsp_rdata_o  (code_rsp_rdata_o),
+      .search_req_valid_i(search_req_valid_i),
+      .search_req_ready_o(search_req_ready_o),
+      .search_req_addr_i (search_req_addr_i),
+      .search_rsp_valid_o(search_rsp_valid_o),
+      .search_rsp_rdata_o(search_rsp_rdata_o)
+  );
+
+  // Only the code split is used here
+  logic unused_part;
+  assign unused_part = ^{part_i.locked, part_i.chan_split, part_i.quota0, part_i.quota1};
+
+  assign prep_valid_o = prep_valid_q;
+  assign prep_o = prep_q;
+  assign span_dump_valid_o = span_dump_valid_q;
+  assign span_dump_o = span_dump_q;
+
+  `SX_ASSERT(VisitHeld, visit_valid_i && !visit_ready_o |=> visit_valid_i && $stable(visit_i))
+  `SX_ASSERT(PrepHeld, prep_valid_o && !prep_ready_i |=> prep_valid_o && $stable(prep_o))
+  `SX_ASSERT(PrepModeKnown, prep_valid_o |-> !$isunknown(prep_o.mode)
+                            && prep_o.mode inside {VisitCompute, VisitNoop, VisitVoid})
+  `SX_ASSERT(SpanDumpsApart, span_dump_valid_o |=> !span_dump_valid_o)
+  `SX_ASSERT(PrepInBound, state_q == PrepInit |-> ##[1:24] state_q == PrepOut)
+  `SX_ASSERT(WindowsInBound, window_start |-> ##[1:18] window_done)
+  `SX_ASSERT(FillingNotValid, filling_q |-> !prep_valid_q)
+  `SX_ASSERT_KNOWN(VisitValidKnown, visit_valid_i)
+  `SX_ASSERT_KNOWN(PrepReadyKnown, prep_ready_i)
+  `SX_ASSERT_KNOWN(ReadyKnown, visit_ready_o)
+  `SX_ASSERT_KNOWN(PrepValidKnown, prep_valid_o)
+  `SX_ASSERT_KNOWN(SpanDumpValidKnown, span_dump_valid_o)
+
+endmodule

@@ -1,0 +1,2 @@
+dv/model/sx_ref_pkg.sv
+dv/model/sx_signal_pkg.sv

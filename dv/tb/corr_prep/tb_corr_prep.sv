@@ -1,0 +1,782 @@
+// Random visits, host and search traffic and resets through sx_corr_prep,
+// checked against the preparation reference, which is checked in turn against
+// the engine model on every visit away from the 32-bit block wrap.
+
+module tb_corr_prep;
+  import sx_pkg::*;
+  import sx_ref_pkg::*;
+  import tb_corr_prep_pkg::*;
+
+  localparam int unsigned HalfPeriod = 5000;
+  localparam int unsigned VisitPeriod = 36;
+  localparam int unsigned LatencyTarget = 40;
+  localparam int unsigned HostWaitBound = 64;
+
+  typedef enum int {
+    ReadyAlways,
+    ReadyRandom,
+    ReadyPeriodic
+  } ready_mode_e;
+
+  typedef enum int {
+    HostIdle,
+    HostSame,
+    HostChange,
+    HostFill
+  } host_mode_e;
+
+  typedef struct {
+    bit write;
+    logic [CodeWordW-1:0] data;
+  } host_expect_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle = 0;
+  int errors = 0;
+  longint max_cycles = 20_000_000;
+  int num_batches = 1500;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  // Device under test
+  part_t part;
+  logic visit_valid;
+  logic visit_ready;
+  visit_t visit;
+  logic [RingBlocks-1:0][BlockTagW-1:0] blk_tag;
+  logic [RingBlocks-1:0] blk_void;
+  block_t fill_block;
+  logic prep_valid;
+  logic prep_ready;
+  prep_t prep;
+  logic span_dump_valid;
+  dump_t span_dump;
+  logic code_req_valid;
+  logic code_req_ready;
+  logic code_req_we;
+  logic [CodeAddrW-1:0] code_req_addr;
+  logic [CodeWordW-1:0] code_req_wdata;
+  logic code_rsp_valid;
+  logic [CodeWordW-1:0] code_rsp_rdata;
+  logic search_req_valid;
+  logic search_req_ready;
+  logic [CodeAddrW-1:0] search_req_addr;
+  logic search_rsp_valid;
+  logic [CodeWordW-1:0] search_rsp_rdata;
+
+  sx_corr_prep u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .part_i            (part),
+      .visit_valid_i     (visit_valid),
+      .visit_ready_o     (visit_ready),
+      .visit_i           (visit),
+      .blk_tag_i         (blk_tag),
+      .blk_void_i        (blk_void),
+      .fill_block_i      (fill_block),
+      .prep_valid_o      (prep_valid),
+      .prep_ready_i      (prep_ready),
+      .prep_o            (prep),
+      .span_dump_valid_o (span_dump_valid),
+      .span_dump_o       (span_dump),
+      .code_req_valid_i  (code_req_valid),
+      .code_req_ready_o  (code_req_ready),
+      .code_req_we_i     (code_req_we),
+      .code_req_addr_i   (code_req_addr),
+      .code_req_wdata_i  (code_req_wdata),
+      .code_rsp_valid_o  (code_rsp_valid),
+      .code_rsp_rdata_o  (code_rsp_rdata),
+      .search_req_valid_i(search_req_valid),
+      .search_req_ready_o(search_req_ready),
+      .search_req_addr_i (search_req_addr),
+      .search_rsp_valid_o(search_rsp_valid),
+      .search_rsp_rdata_o(search_rsp_rdata)
+  );
+
+  // Models
+  sx_ref_code_mem mem;
+  tb_ring ring;
+  sx_ref_engine engine;
+  bit cross_check_on;
+
+  visit_t send_q[$];
+  tb_expect expect_q[$];
+  dump_t dump_q[$];
+  longint accept_cycle_q[$];
+  host_expect_t host_q[$];
+  logic [CodeWordW-1:0] search_q[$];
+
+  ready_mode_e ready_mode = ReadyAlways;
+  host_mode_e host_mode = HostIdle;
+  bit search_on = 1'b0;
+  int visit_gap_percent = 30;
+  int host_rate = 30;
+  int fill_next = 0;
+  bit after_reset = 1'b0;
+  bit measure_latency = 1'b0;
+  bit in_throughput = 1'b0;
+
+  // Results
+  int visits_checked = 0;
+  int dumps_checked = 0;
+  int host_reads_checked = 0;
+  int host_writes = 0;
+  int search_reads_checked = 0;
+  int cross_checked = 0;
+  int max_host_wait = 0;
+  int host_wait = 0;
+  int max_latency = 0;
+  longint latency_sum = 0;
+  int latency_count = 0;
+  int resets = 0;
+  int first_cycle_visits = 0;
+  int first_cycle_host = 0;
+  int consumer_waits = 0;
+  int consumer_takes = 0;
+  longint consumer_next = 0;
+
+  // Cover points of the test plan
+  int cover_compute = 0;
+  int cover_noop = 0;
+  int cover_void = 0;
+  int cover_void_two_dumps = 0;
+  int cover_span_one = 0;
+  int cover_span_big = 0;
+  int cover_span_wrap24 = 0;
+  int cover_span_no_boundary = 0;
+  int cover_span_on_boundary = 0;
+  int cover_skipped_saturated = 0;
+  int cover_slew = 0;
+  int cover_carrier = 0;
+  int cover_init_valid = 0;
+  int cover_init_invalid = 0;
+  int cover_window_wrap = 0;
+  int cover_window_two_after = 0;
+  int cover_window_three_before = 0;
+  int cover_chip_zero = 0;
+  int cover_sec_wrap = 0;
+  int cover_outside = 0;
+  int cover_decim = 0;
+  int cover_block_wrap = 0;
+  int cover_ring_edge = 0;
+
+  function automatic void fail(string message);
+    $display("ERROR: cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors >= 20) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= max_cycles) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+    end
+  end
+
+  // Expected values of one accepted visit
+  function automatic void cover_visit(visit_t v, tb_expect e);
+    longint len;
+    longint chip;
+    len  = longint'(v.cfg.prim_len_m1) + 1;
+    chip = longint'(e.p.nco.code_chip);
+    case (e.p.mode)
+      VisitCompute: cover_compute++;
+      VisitNoop: cover_noop++;
+      default: cover_void++;
+    endcase
+    if (e.p.mode == VisitVoid && e.dumps.size() == 2) cover_void_two_dumps++;
+    if (e.span_blocks == 1) cover_span_one++;
+    if (e.span_blocks >= (1 << 20)) cover_span_big++;
+    if (e.span_blocks >= (1 << 24)) cover_span_wrap24++;
+    if (e.span_blocks != 0 && e.crossed == 0) cover_span_no_boundary++;
+    if (e.span_blocks != 0 && e.crossed != 0 && !e.p.nco.epoch_span) cover_span_on_boundary++;
+    if (e.span_blocks != 0 && e.crossed > 65536) cover_skipped_saturated++;
+    if (e.slewed) cover_slew++;
+    if (e.p.mode != VisitNoop && v.ctl.carr_cmd != (v.init ? v.ctl.carr_cmd : v.nco.carr_applied))
+      cover_carrier++;
+    if (v.init && !e.p.nco.epoch_invalid && e.p.mode == VisitCompute && e.span_blocks == 0)
+      cover_init_valid++;
+    if (v.init && e.p.nco.epoch_invalid) cover_init_invalid++;
+    if (e.p.mode == VisitCompute) begin
+      if (chip == 0) cover_chip_zero++;
+      if (len - chip < WindowChips - 1) cover_window_wrap++;
+      if (len - chip + 1 < 8) cover_window_two_after++;
+      if (((chip + len - 1) % len) % 32 + (len - chip + 1 < 40 ? len - chip + 1 : 40) > 64)
+        cover_window_three_before++;
+      if (e.p.nco.sec_index == 0 || e.p.nco.sec_index == v.cfg.sec_len_m1) cover_sec_wrap++;
+    end
+    if (v.cfg.decim) cover_decim++;
+    if (((ring.fill - longint'(v.block)) & Mask32) == ReadableBehind - (v.cfg.decim ? 3 : 0))
+      cover_ring_edge++;
+    if (longint'(v.block) < 4 || longint'(v.block) > Block32 - 8) cover_block_wrap++;
+  endfunction
+
+  function automatic int owned_words(bit client);
+    return client ? int'(CodeWords) - int'(part.code_split) : int'(part.code_split);
+  endfunction
+
+  function automatic void cover_outside_reads(visit_t v, tb_expect e);
+    int owned;
+    owned = owned_words(v.client);
+    if (e.p.mode != VisitCompute) return;
+    if (int'(v.cfg.prim_base) + (int'(v.cfg.prim_len_m1) + 1) / 32 >= owned ||
+        int'(v.cfg.sec_base) + (int'(v.cfg.sec_len_m1) + 1) / 32 >= owned)
+      cover_outside++;
+  endfunction
+
+  // The engine model runs the whole visit on zero samples. Its dumps start
+  // with the span dumps, and its written-back state is our state advanced
+  // across the block, with one more dump if the block holds a boundary.
+  function automatic void cross_check(visit_t v, tb_expect e);
+    sx_ref_result res;
+    nco_t want;
+    int m;
+    longint len;
+    longint slen;
+    longint r;
+    longint t;
+
+    res = engine.visit(v);
+    cross_checked++;
+    if (res.mode != e.p.mode) begin
+      fail($sformatf("reference mode %s, engine model %s", e.p.mode.name(), res.mode.name()));
+      return;
+    end
+    for (int j = 0; j < e.dumps.size(); j++) begin
+      if (j >= res.dumps.size() || res.dumps[j].d != e.dumps[j]) begin
+        fail($sformatf("reference span dump %0d differs from the engine model", j));
+        return;
+      end
+    end
+
+    want = e.p.nco;
+    if (e.p.mode == VisitCompute) begin
+      m = v.cfg.decim ? 4 : 1;
+      len = longint'(v.cfg.prim_len_m1) + 1;
+      slen = longint'(v.cfg.sec_len_m1) + 1;
+      want.carr_phase = CarrPhaseW'(longint'(want.carr_phase) + 256 * phase_step(want, m));
+      want.carr_freq =
+          CarrFreqW'(longint'($signed(want.carr_freq)) + m * longint'($signed(v.ctl.carr_rate)));
+      r = longint'(want.code_frac) + 256 * longint'(v.ctl.code_rate) * m;
+      t = longint'(want.code_chip) + (r >> 32);
+      want.code_frac = CodeFracW'(r);
+      want.code_chip = ChipW'(t % len);
+      if (t >= len) want.sec_index = SecW'((longint'(want.sec_index) + 1) % slen);
+      want.next_block = block_t'(longint'(v.block) + 1);
+      if (res.dumps.size() == e.dumps.size() + 1) begin
+        if (res.dumps[e.dumps.size()].d != epoch_dump(v, e.p.nco, longint'(e.p.nco.skipped))) begin
+          fail("epoch closed in the block differs from the engine model");
+        end
+        want.epoch = want.epoch + 1'b1;
+        want.acc = '0;
+        want.epoch_invalid = 1'b0;
+        want.epoch_sat = 1'b0;
+        want.epoch_span = 1'b0;
+        want.skipped = '0;
+        want.taps_n = v.cfg.taps_n;
+      end else if (res.dumps.size() != e.dumps.size()) begin
+        fail($sformatf(
+             "engine model gives %0d dumps, reference %0d span dumps",
+             res.dumps.size(),
+             e.dumps.size()
+             ));
+      end
+    end else if (res.dumps.size() != e.dumps.size()) begin
+      fail($sformatf("engine model gives %0d dumps, reference %0d", res.dumps.size(), e.dumps.size()
+           ));
+    end
+    if (res.nco != want) begin
+      fail($sformatf("reference state differs from the engine model (mode %s)", e.p.mode.name()));
+    end
+  endfunction
+
+  function automatic void on_accept(visit_t v);
+    tb_expect e;
+    e = prepare(v, ring, mem, part);
+    e.cross_check = cross_check_on;
+    if (cross_check_on) cross_check(v, e);
+    cover_visit(v, e);
+    cover_outside_reads(v, e);
+    expect_q.push_back(e);
+    foreach (e.dumps[j]) dump_q.push_back(e.dumps[j]);
+    accept_cycle_q.push_back(cycle);
+  endfunction
+
+  function automatic string prep_diff(prep_t got, prep_t want);
+    string s;
+    s = "";
+    if (got.chan != want.chan || got.client != want.client || got.gen != want.gen ||
+        got.block != want.block)
+      s = {s, " id"};
+    if (got.mode != want.mode) s = {s, $sformatf(" mode %s/%s", got.mode.name(), want.mode.name())};
+    if (got.carr_step != want.carr_step) s = {s, " carr_step"};
+    if (got.code_step != want.code_step) s = {s, " code_step"};
+    if (got.chips_to_boundary != want.chips_to_boundary)
+      s = {s, $sformatf(" to_boundary %0d/%0d", got.chips_to_boundary, want.chips_to_boundary)};
+    if (got.chips_to_wrap != want.chips_to_wrap)
+      s = {s, $sformatf(" to_wrap %0d/%0d", got.chips_to_wrap, want.chips_to_wrap)};
+    if (got.pilot_window != want.pilot_window)
+      s = {s, $sformatf(" pilot %h/%h", got.pilot_window, want.pilot_window)};
+    if (got.data_window != want.data_window)
+      s = {s, $sformatf(" data %h/%h", got.data_window, want.data_window)};
+    if (got.sec_window != want.sec_window)
+      s = {s, $sformatf(" sec %b/%b", got.sec_window, want.sec_window)};
+    if (got.nco.carr_phase != want.nco.carr_phase) s = {s, " phase"};
+    if (got.nco.carr_freq != want.nco.carr_freq) s = {s, " freq"};
+    if (got.nco.code_chip != want.nco.code_chip)
+      s = {s, $sformatf(" chip %0d/%0d", got.nco.code_chip, want.nco.code_chip)};
+    if (got.nco.code_frac != want.nco.code_frac)
+      s = {s, $sformatf(" frac %h/%h", got.nco.code_frac, want.nco.code_frac)};
+    if (got.nco.sec_index != want.nco.sec_index)
+      s = {s, $sformatf(" sec %0d/%0d", got.nco.sec_index, want.nco.sec_index)};
+    if (got.nco.epoch != want.nco.epoch) s = {s, " epoch"};
+    if (got.nco.next_block != want.nco.next_block) s = {s, " next_block"};
+    if ({got.nco.epoch_invalid, got.nco.epoch_sat, got.nco.epoch_span} !=
+        {want.nco.epoch_invalid, want.nco.epoch_sat, want.nco.epoch_span})
+      s = {s, " flags"};
+    if (got.nco.acc != want.nco.acc) s = {s, " acc"};
+    if (got.nco.skipped != want.nco.skipped) s = {s, " skipped"};
+    if (got.nco.taps_n != want.nco.taps_n) s = {s, " taps"};
+    if ({got.nco.carr_applied, got.nco.slew_applied} !=
+        {want.nco.carr_applied, want.nco.slew_applied})
+      s = {s, " applied"};
+    if (s == "") s = " other fields";
+    return s;
+  endfunction
+
+  // Visit driver and scheduler-side checks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      visit_valid <= send_q.size() != 0;
+      if (send_q.size() != 0) visit <= send_q[0];
+    end else begin
+      if (visit_valid && visit_ready) begin
+        on_accept(visit);
+        void'(send_q.pop_front());
+        if (after_reset) first_cycle_visits++;
+      end
+      if (!visit_valid || visit_ready) begin
+        if (send_q.size() != 0 && (in_throughput || !chance(visit_gap_percent))) begin
+          visit_valid <= 1'b1;
+          visit <= send_q[0];
+        end else begin
+          visit_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Compute side: takes preparations and span dumps
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prep_ready <= 1'b0;
+      if (prep_valid || span_dump_valid || visit_ready || code_req_ready || search_req_ready ||
+          code_rsp_valid || search_rsp_valid) begin
+        fail("a port is open or valid in reset");
+      end
+    end else begin
+      if (prep_valid && prep_ready) begin
+        tb_expect e;
+        longint   accepted;
+        if (expect_q.size() == 0) begin
+          fail("preparation without a visit");
+        end else begin
+          prep_t got;
+          e = expect_q.pop_front();
+          accepted = accept_cycle_q.pop_front();
+          got = prep;
+          if (e.p.mode != VisitCompute) begin
+            got.pilot_window = e.p.pilot_window;
+            got.data_window  = e.p.data_window;
+            got.sec_window   = e.p.sec_window;
+          end
+          if (got !== e.p) begin
+            fail($sformatf("chan %0d block %0h:%s", e.p.chan, e.p.block, prep_diff(got, e.p)));
+          end
+          visits_checked++;
+          if (ready_mode == ReadyAlways && measure_latency) begin
+            int latency;
+            latency = int'(cycle - accepted);
+            latency_sum += latency;
+            latency_count++;
+            if (latency > max_latency) max_latency = latency;
+          end
+        end
+        consumer_takes++;
+        consumer_next = cycle + VisitPeriod;
+      end
+
+      if (span_dump_valid) begin
+        if (dump_q.size() == 0) begin
+          fail("span dump without an expected one");
+        end else if (span_dump !== dump_q[0]) begin
+          fail($sformatf(
+               "span dump chan %0d epoch %0d differs (skipped %0d/%0d)",
+               span_dump.chan,
+               span_dump.epoch,
+               span_dump.skipped,
+               dump_q[0].skipped
+               ));
+          void'(dump_q.pop_front());
+        end else begin
+          void'(dump_q.pop_front());
+          dumps_checked++;
+        end
+      end
+
+      case (ready_mode)
+        ReadyAlways: prep_ready <= 1'b1;
+        ReadyRandom: prep_ready <= chance(40);
+        default: begin
+          // One take per visit period, waiting for the valid if need be
+          if (prep_valid && prep_ready) begin
+            prep_ready <= 1'b0;
+          end else if (cycle + 1 >= consumer_next) begin
+            prep_ready <= 1'b1;
+            if (prep_ready && !prep_valid && consumer_takes > 1) consumer_waits++;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Host port
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_q.delete();
+      host_wait = 0;
+      code_req_valid <= host_mode != HostIdle;
+      code_req_we <= 1'b0;
+      code_req_addr <= CodeAddrW'($urandom());
+    end else begin
+      if (after_reset && code_req_valid && code_req_ready) first_cycle_host++;
+      if (code_rsp_valid) begin
+        if (host_q.size() == 0) begin
+          fail("host response without a request");
+        end else begin
+          host_expect_t h;
+          h = host_q.pop_front();
+          if (!h.write) begin
+            if (code_rsp_rdata !== h.data) begin
+              fail($sformatf("host read %h, expected %h", code_rsp_rdata, h.data));
+            end
+            host_reads_checked++;
+          end
+        end
+      end
+
+      if (code_req_valid && code_req_ready) begin
+        host_expect_t h;
+        h.write = code_req_we;
+        h.data  = mem.read(int'(code_req_addr));
+        host_q.push_back(h);
+        if (code_req_we) begin
+          mem.write(int'(code_req_addr), code_req_wdata);
+          host_writes++;
+        end
+        host_wait = 0;
+      end else if (code_req_valid) begin
+        host_wait++;
+        if (host_wait > max_host_wait) max_host_wait = host_wait;
+      end
+
+      if (!code_req_valid || code_req_ready) begin
+        code_req_valid <= 1'b0;
+        case (host_mode)
+          HostFill: begin
+            if (fill_next < int'(CodeWords)) begin
+              code_req_valid <= 1'b1;
+              code_req_we <= 1'b1;
+              code_req_addr <= CodeAddrW'(fill_next);
+              code_req_wdata <= $urandom();
+              fill_next <= fill_next + 1;
+            end
+          end
+          HostSame, HostChange: begin
+            if (chance(host_rate)) begin
+              logic [CodeAddrW-1:0] addr;
+              addr = CodeAddrW'($urandom());
+              code_req_valid <= 1'b1;
+              code_req_we <= chance(40);
+              code_req_addr <= addr;
+              code_req_wdata <= host_mode == HostChange ? $urandom() : mem.read(int'(addr));
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Search port, lowest priority
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      search_q.delete();
+      search_req_valid <= 1'b0;
+    end else begin
+      if (search_rsp_valid) begin
+        if (search_q.size() == 0) begin
+          fail("search response without a request");
+        end else begin
+          logic [CodeWordW-1:0] want;
+          want = search_q.pop_front();
+          if (search_rsp_rdata !== want) begin
+            fail($sformatf("search read %h, expected %h", search_rsp_rdata, want));
+          end
+          search_reads_checked++;
+        end
+      end
+      if (search_req_valid && search_req_ready) begin
+        search_q.push_back(mem.read(int'(search_req_addr)));
+      end
+      if (!search_req_valid || search_req_ready) begin
+        search_req_valid <= search_on && chance(50);
+        search_req_addr  <= CodeAddrW'($urandom());
+      end
+    end
+  end
+
+  // Ring state of a batch
+  task automatic set_ring(longint fill);
+    ring.build(fill);
+    for (int k = 0; k < 3; k++) begin
+      int slot;
+      int choice;
+      slot   = $urandom_range(RingBlocks - 1);
+      choice = roll(4);
+      case (choice)
+        0: ring.voided[slot] = 1'b1;
+        1: ring.tag[slot] = ring.tag[slot] + 1'b1;
+        default: ;
+      endcase
+    end
+    blk_tag = ring.tag;
+    blk_void = ring.voided;
+    fill_block = block_t'(ring.fill);
+  endtask
+
+  task automatic wait_drained(bit ports = 1'b1);
+    int quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (send_q.size() == 0 && expect_q.size() == 0 && !visit_valid && visit_ready &&
+          (!ports || (host_q.size() == 0 && search_q.size() == 0 && !code_req_valid &&
+                      !search_req_valid)))
+        quiet++;
+      else quiet = 0;
+    end
+    if (dump_q.size() != 0) begin
+      fail($sformatf("%0d span dumps missing", dump_q.size()));
+      dump_q.delete();
+    end
+  endtask
+
+  // Reset in mid-traffic, asserted and released between clock edges
+  task automatic reset_now(int visits_after);
+    host_mode = HostSame;
+    #($urandom_range(2 * HalfPeriod - 2, 1));
+    rst_n = 1'b0;
+    resets++;
+    expect_q.delete();
+    dump_q.delete();
+    accept_cycle_q.delete();
+    send_q.delete();
+    for (int j = 0; j < visits_after; j++) send_q.push_back(random_visit(ring, part));
+    repeat ($urandom_range(4, 1)) @(posedge clk);
+    #($urandom_range(2 * HalfPeriod - 2, 1));
+    rst_n = 1'b1;
+    after_reset = 1'b1;
+    repeat (3) @(posedge clk);
+    after_reset = 1'b0;
+  endtask
+
+  task automatic fill_memory();
+    host_mode = HostFill;
+    fill_next = 0;
+    wait (fill_next == int'(CodeWords));
+    host_mode = HostIdle;
+    wait_drained();
+  endtask
+
+  task automatic run_batch(int index);
+    bit wrap;
+    int count;
+    wrap = index % 20 == 7;
+    cross_check_on = !wrap;
+    set_ring(pick_fill(wrap));
+    ready_mode = ready_mode_e'($urandom_range(2));
+    host_mode = chance(50) ? HostSame : HostIdle;
+    host_rate = chance(50) ? 90 : 20;
+    search_on = chance(30);
+    visit_gap_percent = chance(50) ? 0 : 40;
+    measure_latency = ready_mode == ReadyAlways && visit_gap_percent == 40;
+    count = $urandom_range(1, 8);
+    for (int j = 0; j < count; j++) send_q.push_back(random_visit(ring, part));
+    if (index % 25 == 12) begin
+      repeat ($urandom_range(60, 1)) @(posedge clk);
+      reset_now($urandom_range(1, 3));
+    end
+    wait_drained(1'b0);
+    host_mode = HostIdle;
+    search_on = 1'b0;
+    wait_drained();
+  endtask
+
+  // Worst case for latency and rate: a span, wrap in both windows, three
+  // secondary words, back to back with one take per visit period
+  function automatic visit_t slow_visit();
+    visit_t v;
+    v = random_visit(ring, part);
+    v.init = 1'b0;
+    v.cfg.decim = 1'b0;
+    v.cfg.prim_len_m1 = ChipW'(1024);
+    v.cfg.dump_len_m1 = ChipW'(40);
+    v.cfg.sec_len_m1 = SecW'(64);
+    v.cfg.prim_base = CodeAddrW'(100);
+    v.cfg.data_base = CodeAddrW'(200);
+    v.cfg.sec_base = CodeAddrW'(300);
+    v.ctl.code_rate = '0;
+    v.ctl.slew_cmd = v.nco.slew_applied;
+    v.nco.code_chip = ChipW'(992);
+    v.nco.sec_index = SecW'(64);
+    v.block = block_t'(ring.fill - 1);
+    v.nco.next_block = block_t'(ring.fill - 1 - $urandom_range(1, 1000));
+    return v;
+  endfunction
+
+  task automatic run_throughput();
+    int taken;
+    ring.build(pick_fill(1'b0));
+    blk_tag = ring.tag;
+    blk_void = ring.voided;
+    fill_block = block_t'(ring.fill);
+    part.code_split = (CodeAddrW + 1)'(16384);
+    engine.part = part;
+    cross_check_on = 1'b1;
+    measure_latency = 1'b0;
+    in_throughput = 1'b1;
+    consumer_takes = 0;
+    consumer_waits = 0;
+    consumer_next = cycle;
+    ready_mode = ReadyPeriodic;
+    host_mode = HostSame;
+    host_rate = 90;
+    for (int j = 0; j < 200; j++) send_q.push_back(slow_visit());
+    taken = visits_checked;
+    wait (visits_checked - taken == 200);
+    in_throughput = 1'b0;
+    host_mode = HostIdle;
+    ready_mode = ReadyAlways;
+    wait_drained(1'b1);
+
+    // Latency of the same visits one at a time
+    measure_latency   = 1'b1;
+    visit_gap_percent = 95;
+    for (int j = 0; j < 50; j++) send_q.push_back(slow_visit());
+    wait_drained();
+    measure_latency = 1'b0;
+  endtask
+
+  function automatic void require(string name, longint count, longint minimum);
+    $display("  %-28s %0d", name, count);
+    if (count < minimum) fail($sformatf("%s: %0d, need at least %0d", name, count, minimum));
+  endfunction
+
+  initial begin
+    void'($value$plusargs("batches=%d", num_batches));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    mem = new();
+    ring = new();
+    engine = new(mem, ring);
+    part = '0;
+    part.code_split = (CodeAddrW + 1)'(16384);
+    engine.part = part;
+    visit_valid = 1'b0;
+    prep_ready = 1'b0;
+    code_req_valid = 1'b0;
+    search_req_valid = 1'b0;
+    set_ring(pick_fill(1'b0));
+
+    // Reset from time zero, with an edge so that the flops see it
+    #1;
+    rst_n = 1'b0;
+    #(3 * HalfPeriod + 1234);
+    rst_n = 1'b1;
+    fill_memory();
+
+    for (int index = 0; index < num_batches; index++) begin
+      int choice;
+      if (index % 100 == 50) begin
+        // New partition and fresh code words, with no visit in flight
+        choice = roll(4);
+        case (choice)
+          0: part.code_split = '0;
+          1: part.code_split = (CodeAddrW + 1)'(CodeWords);
+          default: part.code_split = (CodeAddrW + 1)'($urandom_range(CodeWords));
+        endcase
+        engine.part = part;
+        host_mode   = HostChange;
+        host_rate   = 90;
+        repeat (2000) @(posedge clk);
+        host_mode = HostIdle;
+        wait_drained();
+      end
+      run_batch(index);
+    end
+    part.code_split = (CodeAddrW + 1)'(16384);
+    engine.part = part;
+    run_throughput();
+
+    $display("%0d cycles, %0d errors", cycle, errors);
+    require("visits checked", visits_checked, num_batches);
+    require("cross-checked with the model", cross_checked, num_batches);
+    require("span dumps checked", dumps_checked, 100);
+    require("host reads checked", host_reads_checked, 1000);
+    require("host writes", host_writes, CodeWords);
+    require("search reads checked", search_reads_checked, 100);
+    require("resets", resets, 10);
+    require("first-cycle visits", first_cycle_visits, 1);
+    require("first-cycle host accesses", first_cycle_host, 1);
+    require("compute visits", cover_compute, 100);
+    require("no-op visits", cover_noop, 50);
+    require("void visits", cover_void, 50);
+    require("void visits with two dumps", cover_void_two_dumps, 1);
+    require("one-block spans", cover_span_one, 10);
+    require("spans of 2^20 blocks or more", cover_span_big, 10);
+    require("spans past 2^24 blocks", cover_span_wrap24, 5);
+    require("spans inside one epoch", cover_span_no_boundary, 10);
+    require("spans ending on a boundary", cover_span_on_boundary, 1);
+    require("saturated skip counts", cover_skipped_saturated, 5);
+    require("slews", cover_slew, 50);
+    require("carrier commands", cover_carrier, 50);
+    require("init on a boundary", cover_init_valid, 5);
+    require("init off a boundary", cover_init_invalid, 5);
+    require("windows across the code end", cover_window_wrap, 20);
+    require("windows from chip zero", cover_chip_zero, 10);
+    require("two words after the wrap", cover_window_two_after, 20);
+    require("three words before the wrap", cover_window_three_before, 20);
+    require("secondary wrap", cover_sec_wrap, 20);
+    require("reads outside the partition", cover_outside, 10);
+    require("decimated visits", cover_decim, 100);
+    require("block numbers at the wrap", cover_block_wrap, 5);
+    require("oldest readable block", cover_ring_edge, 10);
+    require("throughput takes", consumer_takes, 200);
+    $display("  %-28s %0d", "throughput waits", consumer_waits);
+    if (consumer_waits != 0) fail("the compute side waited for a preparation");
+    $display("  %-28s %0d (mean %0.1f)", "max latency", max_latency,
+             latency_count != 0 ? real'(latency_sum) / latency_count : 0.0);
+    if (latency_count == 0 || max_latency > LatencyTarget) fail("latency target missed");
+    $display("  %-28s %0d", "max host wait", max_host_wait);
+    if (max_host_wait >= HostWaitBound) fail("host request starved");
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,111 @@
+# Reference model
+
+`sx_ref_pkg` is the one transaction-level model of the block. It is written
+from the specification and follows the engine's arithmetic bit for bit, so a
+unit or top-level bench can compare every NCO write, dump and tick latch
+exactly. `sx_signal_pkg` makes the front-end samples. Both are plain classes
+that compile with Verilator (`--timing`) and are listed in `dv/model/model.f`,
+which must follow `rtl/common/sx_pkg.sv`.
+
+## API
+
+All types come from `sx_pkg`. Blocks and sample indices are `longint`.
+
+### Code memory: `sx_ref_code_mem`
+
+| member | use |
+|---|---|
+| `bit [31:0] word [CodeWords]` | global code memory contents |
+| `write(int addr, bit [31:0] data)`, `read(int addr)` | host access, global word address |
+| `place(int addr, bit chips[])` | store a code from global word `addr`, 32 chips a word |
+| `chip(bit client, int code_split, int base, int j)` | chip `j` of the code at relative `base`, zero outside the partition |
+
+### Sample store: `sx_ref_samples`
+
+| member | use |
+|---|---|
+| `set(longint idx, raw_sample_t s)` | raw sample at an absolute sample index |
+| `set_missing(longint idx, longint count)` | samples lost in a gap, every block holding one becomes void |
+| `mark_void(longint block)`, `clear_void(longint block)` | void flag of a block (front-end restart) |
+| `virtual raw(longint idx)` | raw sample, zero when missing |
+| `virtual dec(longint j)` | decimated sample `j`, the sum of raw `4j .. 4j+3` |
+| `virtual readable(longint block)` | not void and every sample present |
+| `forget_before(longint idx)` | drop old samples in long runs |
+
+A bench overrides `readable` when it knows more about the ring, for example
+that a block has been overwritten because the engine is late.
+
+### Engine: `sx_ref_engine`
+
+`new(sx_ref_code_mem code, sx_ref_samples samples)`, with the field
+`part_t part` (only `code_split` is used). `sx_ref_result visit(visit_t v)`
+runs the seven visit steps on the context carried by `v` and returns:
+
+| field of `sx_ref_result` | meaning |
+|---|---|
+| `nco_t nco` | state written back |
+| `visit_mode_e mode` | compute, no-op or void |
+| `sx_ref_dump dumps[$]` | closed epochs in the order they leave the engine |
+| `bit tick_valid`, `tick_latch_t tick` | tick latch when `v.tick` is set |
+
+`sx_ref_dump` holds `dump_t d`, prints it with `sprint()` and encodes it with
+`raw_record(bit gap, bit overrun, chan_t rel_chan)` as the 512-bit type 3
+record. `sx_ref_records::event_record(kind, count, index, gap)` gives a type 5
+record.
+
+### Channel: `sx_ref_channel`
+
+`new(int chan, bit client)`. It holds `gen`, `cfg_t cfg`, `ctl_t ctl`,
+`nco_t nco`, `first_visit` and `is_enabled`.
+
+| method | use |
+|---|---|
+| `bit write_reg(chan_reg_e word, bit [31:0] data)` | channel page write; FREQ_HI and SLEW bump their command numbers; 0 where the page answers SLVERR (field range, structural write while enabled, code outside `code_words_owned` when that is set) |
+| `enabled(gen_t gen)`, `disabled()` | enable sets the first-visit flag |
+| `visit_t make_visit(block, tick, tick_offset)` | the visit the scheduler would issue |
+| `sx_ref_result run(sx_ref_engine e, block, tick, tick_offset)` | visit, keep the new `nco`, clear the first-visit flag |
+
+### Admission: `sx_ref_admission`
+
+`part_t part` must be set first. `admit_e enable_chan(int chan, cfg_t cfg,
+ctl_t ctl)` applies the rules of the scheduler page in order and, when
+accepted, charges the cost, bumps `gen[chan]` and picks the decimation phase
+(`phase[chan]`). `admit_e disable_chan(int chan)` releases the cost and marks
+the channel draining until `drained(chan)`. `owner(chan)`, `cost[2]` and the
+static `cfg_ok(cfg, ctl)` are public. Rebalancing of decimation phases after a
+disable is not modelled.
+
+### Ideal path: `sx_ref_ideal`
+
+`code_phase(cfg, ctl, idx)` in chips and `carr_phase(cfg, ctl, idx)` in
+cycles give the double-precision phase of a channel with constant commands at
+raw sample `idx`, for the error-bound checks.
+
+### Signal: `sx_signal_pkg::sx_signal`
+
+`new(sig_mode_e mode, longint seed)` with `mode` one of `SigNoisy`,
+`SigClean` (no noise, amplitude in LSB), `SigConst` (`const_i`, `const_q`) and
+`SigRandom` (uniform 4-bit values). `add_sat(sx_sat s)` takes up to twelve
+satellites. An `sx_sat` has `code[]`, `sec[]`, `data_code[]`, `data[]`, `boc`,
+`code_phase` (chips at sample 0), `doppler` (Hz), `doppler_rate` (Hz/s),
+`carr_phase` (cycles), `cn0` (dB-Hz) and `amplitude`, and
+`random_codes(rng, len, sec_len, data_len, with_data_code)` fills the codes.
+`raw_sample_t sample(longint idx)` gives samples in any order above the last
+`release_before(idx)`, and `begin_at(idx)` starts the sequence late. The band
+limit is a 31-tap Hamming-windowed sinc with a cutoff of 7.5 MHz (15 MHz
+two-sided), and without `scale` the noise after the filter is set to 2.5 LSB.
+
+## Readings of the specification
+
+Where the specification leaves a choice, the model takes the reading below.
+
+| subject | model |
+|---|---|
+| tick latch of a visit that does not compute | `invalid` is set; the other fields hold the state at the visit start and are not compared |
+| tick latch of a visit that spans and then computes | valid, because the latched sample was correlated |
+| saturated flag | set by a clamp of any of the twenty accumulators, reported or not |
+| `skipped` in the NCO state | the count the epoch in progress will report, so zero except within a span |
+| N of an epoch opened by a span | the visit's configured N |
+| span and void check in one visit | two separate span advances, each with its own dump |
+| gap at a block edge | a block is void only if it lost one of its own samples |
+| data code length | the primary length, for the page's partition check |

@@ -113,6 +113,19 @@ configured bases are word addresses relative to the owner's code partition
 engine adds the partition base. A read that falls outside the owner's
 partition returns zero, so a channel can never read the other client's codes.
 
+Code windows
+------------
+
+The compute lanes never touch the code memory. During preparation the engine
+reads a 40-chip window of the primary code and one of the data code, both
+starting one chip before the visit's first prompt chip (chip ``c0 - 1``,
+modulo ``L``), and the three secondary chips of periods ``s0 - 1``, ``s0`` and
+``s0 + 1`` (modulo ``Ls``). Within a visit the prompt moves less than 32 chips
+and the taps reach one chip either side, so tap ``i`` of sample ``n`` always
+finds its chip at window position ``u + 1``. A window that crosses the end of
+the code continues from chip 0, which takes at most four word reads per code.
+Windows are read only for visits that compute.
+
 Correlation and accumulators
 ----------------------------
 

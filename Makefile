@@ -24,11 +24,15 @@ SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
 
 all: lint elab test
 
+# The synthesis pass compiles the assertions out, so parameters and signals
+# that only assertions read are unused there. The simulation pass above it
+# still reports every unused parameter and signal.
 lint:
 	@mkdir -p build/lint
 	$(VERILATOR) --lint-only -Wall --Mdir build/lint --top-module $(TOP) -f $(DESIGN_F) $(WAIVERS)
 	$(VERILATOR) --lint-only -Wall --Mdir build/lint --top-module $(TOP) \
-	  +define+SYNTHESIS+SX_ASAP7_MACROS -f $(DESIGN_F) $(MACRO_BB) $(WAIVERS)
+	  +define+SYNTHESIS+SX_ASAP7_MACROS -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+	  -f $(DESIGN_F) $(MACRO_BB) $(WAIVERS)
 	$(SLANG) -q -Werror --top $(TOP) -f $(DESIGN_F)
 	$(SLANG) -q -Werror --top $(TOP) -DSYNTHESIS -DSX_ASAP7_MACROS -f $(DESIGN_F) $(MACRO_BB)
 	@echo "lint clean"

@@ -195,8 +195,8 @@ bit  cause               set when
 ===  ==================  ======================================================
 
 Events set causes 3 and 4 in both clients. The record cause compares the
-pointers as they are three cycles after the advance, so a RING_RDPTR write
-that lands within those cycles may or may not be taken into account.
+pointers a few cycles after the advance, so a RING_RDPTR write that lands
+within three cycles of it may or may not be taken into account.
 
 Host commands
 ^^^^^^^^^^^^^
@@ -339,9 +339,9 @@ Rings
 Each client's records pass through its own eight-record FIFO. Records of one
 client are written in the order they were made, and an event made in the
 same cycle as a dump comes first. When a record reaches the head of the FIFO
-and no burst of the client is outstanding, it is taken: it is dropped if the
-ring is disabled or halted, or if ``RING_WRPTR - RING_RDPTR`` (unsigned, 32
-bits) is at least ``2^RING_SIZE``, and written otherwise. The ring write
+and no burst of the client is outstanding, it is taken. A taken record is
+dropped if the ring is disabled or halted, or if ``RING_WRPTR - RING_RDPTR``
+(unsigned, 32 bits) is at least ``2^RING_SIZE``, and written otherwise. The ring write
 pointer advances only after the burst's OKAY response, so software never
 reads a record that is not in memory. The take uses pointer and ring register
 values that are at least two cycles old, and it waits two cycles after any of

@@ -1,0 +1,10 @@
++incdir+rtl/common
++incdir+dv/tb/port
+rtl/common/sx_pkg.sv
+rtl/common/sx_fifo.sv
+rtl/port/sx_port_pkg.sv
+rtl/port/sx_port_regs.sv
+rtl/port/sx_port_rec.sv
+rtl/port/sx_port_axi.sv
+rtl/port/sx_port.sv
+dv/tb/port/tb_port.sv

@@ -1,0 +1,401 @@
+// The client ports hold the two AXI4-Lite register maps, the partition, the
+// record rings and the AXI4 manager that writes them. Both register maps share
+// one host lane into the scheduler and one code memory port, each granted round
+// robin to one access at a time.
+
+`include "sx_assert.svh"
+
+module sx_port
+  import sx_pkg::*;
+  import sx_port_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic [NumClients-1:0]                  s_awvalid_i,
+    output logic [NumClients-1:0]                  s_awready_o,
+    input  logic [NumClients-1:0][  LiteAddrW-1:0] s_awaddr_i,
+    input  logic [NumClients-1:0][            2:0] s_awprot_i,
+    input  logic [NumClients-1:0]                  s_wvalid_i,
+    output logic [NumClients-1:0]                  s_wready_o,
+    input  logic [NumClients-1:0][  LiteDataW-1:0] s_wdata_i,
+    input  logic [NumClients-1:0][LiteDataW/8-1:0] s_wstrb_i,
+    output logic [NumClients-1:0]                  s_bvalid_o,
+    input  logic [NumClients-1:0]                  s_bready_i,
+    output logic [NumClients-1:0][            1:0] s_bresp_o,
+    input  logic [NumClients-1:0]                  s_arvalid_i,
+    output logic [NumClients-1:0]                  s_arready_o,
+    input  logic [NumClients-1:0][  LiteAddrW-1:0] s_araddr_i,
+    input  logic [NumClients-1:0][            2:0] s_arprot_i,
+    output logic [NumClients-1:0]                  s_rvalid_o,
+    input  logic [NumClients-1:0]                  s_rready_i,
+    output logic [NumClients-1:0][  LiteDataW-1:0] s_rdata_o,
+    output logic [NumClients-1:0][            1:0] s_rresp_o,
+
+    output logic                  m_awvalid_o,
+    input  logic                  m_awready_i,
+    output logic [    AxiIdW-1:0] m_awid_o,
+    output logic [  AxiAddrW-1:0] m_awaddr_o,
+    output logic [           7:0] m_awlen_o,
+    output logic [           2:0] m_awsize_o,
+    output logic [           1:0] m_awburst_o,
+    output logic                  m_awlock_o,
+    output logic [           3:0] m_awcache_o,
+    output logic [           2:0] m_awprot_o,
+    output logic [           3:0] m_awqos_o,
+    output logic                  m_wvalid_o,
+    input  logic                  m_wready_i,
+    output logic [  AxiDataW-1:0] m_wdata_o,
+    output logic [AxiDataW/8-1:0] m_wstrb_o,
+    output logic                  m_wlast_o,
+    input  logic                  m_bvalid_i,
+    output logic                  m_bready_o,
+    input  logic [    AxiIdW-1:0] m_bid_i,
+    input  logic [           1:0] m_bresp_i,
+    output logic [NumClients-1:0] irq_o,
+
+    output part_t part_o,
+
+    output logic                                 cmd_valid_o,
+    input  logic                                 cmd_ready_i,
+    output cmd_t                                 cmd_o,
+    input  logic                                 rsp_valid_i,
+    input  rsp_t                                 rsp_i,
+    input  logic [NumChannels-1:0]               enabled_i,
+    input  logic [NumChannels-1:0]               draining_i,
+    input  logic [ NumClients-1:0][QuarterW-1:0] cost_i,
+
+    output logic                 code_req_valid_o,
+    input  logic                 code_req_ready_i,
+    output logic                 code_req_we_o,
+    output logic [CodeAddrW-1:0] code_req_addr_o,
+    output logic [CodeWordW-1:0] code_req_wdata_o,
+    input  logic                 code_rsp_valid_i,
+    input  logic [CodeWordW-1:0] code_rsp_rdata_i,
+
+    input logic  dump_valid_i,
+    input dump_t dump_i,
+
+    input logic          evt_valid_i,
+    input ingest_event_t evt_i,
+    input sample_index_t count_i
+);
+
+  localparam logic [ChanW:0] MaxChanSplit = 8'(NumChannels);
+  localparam logic [CodeAddrW:0] MaxCodeSplit = 16'(CodeWords);
+  localparam logic [QuarterW:0] MaxQuotaSum = 10'(TotalQuarters);
+
+  // Partition registers, written through client 0's map
+  part_cfg_t part_q;
+  logic lock_ok_q;
+  logic [NumClients-1:0] part_write;
+  client_reg_e [NumClients-1:0] part_reg;
+  logic [NumClients-1:0][PartDataW-1:0] part_wdata;
+  logic part_write_any;
+  client_reg_e part_reg_any;
+  logic [PartDataW-1:0] part_wdata_any;
+
+  // Only client 0's map ever raises a partition write
+  assign part_write_any = |part_write;
+  assign part_reg_any   = part_write[0] ? part_reg[0] : part_reg[1];
+  assign part_wdata_any = part_write[0] ? part_wdata[0] : part_wdata[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_q.part.locked <= 1'b0;
+      part_q.part.chan_split <= ChanSplitReset;
+      part_q.part.quota0 <= QuotaReset;
+      part_q.part.quota1 <= QuotaReset;
+      part_q.part.code_split <= CodeSplitReset;
+      part_q.search_weight <= {NumClients{WeightReset}};
+      part_q.bus_weight <= {NumClients{WeightReset}};
+      lock_ok_q <= 1'b0;
+    end else begin
+      if (part_write_any) begin
+        case (part_reg_any)
+          RegPartChan: part_q.part.chan_split <= part_wdata_any[ChanW:0];
+          RegPartQuota0: part_q.part.quota0 <= part_wdata_any[QuarterW-1:0];
+          RegPartQuota1: part_q.part.quota1 <= part_wdata_any[QuarterW-1:0];
+          RegPartCode: part_q.part.code_split <= part_wdata_any[CodeAddrW:0];
+          RegPartSearchW: part_q.search_weight <= part_wdata_any;
+          RegPartBusW: part_q.bus_weight <= part_wdata_any;
+          RegLock: part_q.part.locked <= part_wdata_any[0];
+          default: ;
+        endcase
+      end
+      lock_ok_q <= {1'b0, part_q.part.quota0} + {1'b0, part_q.part.quota1} <= MaxQuotaSum &&
+          part_q.part.chan_split <= MaxChanSplit && part_q.part.code_split <= MaxCodeSplit;
+    end
+  end
+
+  assign part_o = part_q.part;
+
+  // Register maps
+  logic [NumClients-1:0] cmd_req;
+  cmd_t [NumClients-1:0] cmd_req_data;
+  logic [NumClients-1:0] cmd_grant;
+  logic [NumClients-1:0] rsp_route;
+  logic [NumClients-1:0] code_req;
+  logic [NumClients-1:0] code_req_we;
+  logic [NumClients-1:0][CodeAddrW-1:0] code_req_addr;
+  logic [NumClients-1:0][CodeWordW-1:0] code_req_wdata;
+  logic [NumClients-1:0] code_grant;
+  logic [NumClients-1:0] code_route;
+  ring_cfg_t [NumClients-1:0] ring;
+  logic [NumClients-1:0] ring_write;
+  logic [NumClients-1:0] halt_clear;
+  logic [NumClients-1:0][RingPtrW-1:0] wrptr;
+  logic [NumClients-1:0] halted;
+  logic [NumClients-1:0][RingPtrW-1:0] drops;
+  logic [NumClients-1:0][IrqW-1:0] cause;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_client
+    sx_port_regs #(
+        .Client(c[0])
+    ) u_regs (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .s_awvalid_i     (s_awvalid_i[c]),
+        .s_awready_o     (s_awready_o[c]),
+        .s_awaddr_i      (s_awaddr_i[c]),
+        .s_wvalid_i      (s_wvalid_i[c]),
+        .s_wready_o      (s_wready_o[c]),
+        .s_wdata_i       (s_wdata_i[c]),
+        .s_wstrb_i       (s_wstrb_i[c]),
+        .s_bvalid_o      (s_bvalid_o[c]),
+        .s_bready_i      (s_bready_i[c]),
+        .s_bresp_o       (s_bresp_o[c]),
+        .s_arvalid_i     (s_arvalid_i[c]),
+        .s_arready_o     (s_arready_o[c]),
+        .s_araddr_i      (s_araddr_i[c]),
+        .s_rvalid_o      (s_rvalid_o[c]),
+        .s_rready_i      (s_rready_i[c]),
+        .s_rdata_o       (s_rdata_o[c]),
+        .s_rresp_o       (s_rresp_o[c]),
+        .part_i          (part_q),
+        .lock_ok_i       (lock_ok_q),
+        .part_write_o    (part_write[c]),
+        .part_reg_o      (part_reg[c]),
+        .part_wdata_o    (part_wdata[c]),
+        .cmd_valid_o     (cmd_req[c]),
+        .cmd_ready_i     (cmd_grant[c]),
+        .cmd_o           (cmd_req_data[c]),
+        .rsp_valid_i     (rsp_route[c]),
+        .rsp_status_i    (rsp_i.status),
+        .rsp_data_i      (rsp_i.data),
+        .enabled_i       (enabled_i),
+        .draining_i      (draining_i),
+        .cost_i          (cost_i[c]),
+        .code_valid_o    (code_req[c]),
+        .code_ready_i    (code_grant[c]),
+        .code_we_o       (code_req_we[c]),
+        .code_addr_o     (code_req_addr[c]),
+        .code_wdata_o    (code_req_wdata[c]),
+        .code_rsp_valid_i(code_route[c]),
+        .code_rdata_i    (code_rsp_rdata_i),
+        .ring_o          (ring[c]),
+        .ring_write_o    (ring_write[c]),
+        .halt_clear_o    (halt_clear[c]),
+        .wrptr_i         (wrptr[c]),
+        .halted_i        (halted[c]),
+        .drops_i         (drops[c]),
+        .cause_i         (cause[c]),
+        .irq_o           (irq_o[c]),
+        .count_i         (count_i)
+    );
+  end
+
+  // Host lane of the command port
+  logic cmd_valid_q;
+  cmd_t cmd_q;
+  logic cmd_wait_q;
+  logic cmd_owner_q;
+  logic cmd_pick;
+
+  assign cmd_pick = cmd_req[!cmd_owner_q] ? !cmd_owner_q : cmd_owner_q;
+
+  always_comb begin
+    cmd_grant = '0;
+    rsp_route = '0;
+    if (!cmd_valid_q && !cmd_wait_q && cmd_req != '0) begin
+      cmd_grant[cmd_pick] = 1'b1;
+    end
+    rsp_route[cmd_owner_q] = rsp_valid_i && rsp_i.src == SrcHost;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      cmd_q <= '0;
+      cmd_wait_q <= 1'b0;
+      cmd_owner_q <= 1'b1;
+    end else begin
+      if (cmd_grant != '0) begin
+        cmd_valid_q <= 1'b1;
+        cmd_q <= cmd_req_data[cmd_pick];
+        cmd_owner_q <= cmd_pick;
+      end else if (cmd_valid_q && cmd_ready_i) begin
+        cmd_valid_q <= 1'b0;
+        cmd_wait_q  <= 1'b1;
+      end else if (rsp_route != '0) begin
+        cmd_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cmd_valid_o = cmd_valid_q;
+  assign cmd_o = cmd_q;
+
+  // Code memory host port
+  logic code_valid_q;
+  logic code_we_q;
+  logic [CodeAddrW-1:0] code_addr_q;
+  logic [CodeWordW-1:0] code_wdata_q;
+  logic code_wait_q;
+  logic code_owner_q;
+  logic code_pick;
+
+  assign code_pick = code_req[!code_owner_q] ? !code_owner_q : code_owner_q;
+
+  always_comb begin
+    code_grant = '0;
+    code_route = '0;
+    if (!code_valid_q && !code_wait_q && code_req != '0) begin
+      code_grant[code_pick] = 1'b1;
+    end
+    code_route[code_owner_q] = code_rsp_valid_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_valid_q <= 1'b0;
+      code_we_q <= 1'b0;
+      code_addr_q <= '0;
+      code_wdata_q <= '0;
+      code_wait_q <= 1'b0;
+      code_owner_q <= 1'b1;
+    end else begin
+      if (code_grant != '0) begin
+        code_valid_q <= 1'b1;
+        code_we_q <= code_req_we[code_pick];
+        code_addr_q <= code_req_addr[code_pick];
+        code_wdata_q <= code_req_wdata[code_pick];
+        code_owner_q <= code_pick;
+      end else if (code_valid_q && code_req_ready_i) begin
+        code_valid_q <= 1'b0;
+        code_wait_q  <= 1'b1;
+      end else if (code_rsp_valid_i) begin
+        code_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign code_req_valid_o = code_valid_q;
+  assign code_req_we_o = code_we_q;
+  assign code_req_addr_o = code_addr_q;
+  assign code_req_wdata_o = code_wdata_q;
+
+  // Records
+  logic [NumClients-1:0] accept;
+  logic [NumClients-1:0] head_valid;
+  logic [NumClients-1:0][RecordW-1:0] head_data;
+  logic [NumClients-1:0] head_pop;
+  logic [NumClients-1:0] late_drop;
+  logic [NumClients-1:0] drop;
+  logic [NumClients-1:0] halt_irq;
+  logic [NumClients-1:0] threshold_irq;
+
+  sx_port_rec u_rec (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .chan_split_i(part_q.part.chan_split[ChanW-1:0]),
+      .dump_valid_i(dump_valid_i),
+      .dump_i      (dump_i),
+      .evt_valid_i (evt_valid_i),
+      .evt_i       (evt_i),
+      .accept_i    (accept),
+      .head_valid_o(head_valid),
+      .head_data_o (head_data),
+      .head_pop_i  (head_pop),
+      .late_drop_i (late_drop),
+      .drop_o      (drop),
+      .drops_o     (drops)
+  );
+
+  sx_port_axi u_axi (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ring_i         (ring),
+      .ring_write_i   (ring_write),
+      .halt_clear_i   (halt_clear),
+      .weight_i       (part_q.bus_weight),
+      .head_valid_i   (head_valid),
+      .head_data_i    (head_data),
+      .head_pop_o     (head_pop),
+      .accept_o       (accept),
+      .late_drop_o    (late_drop),
+      .wrptr_o        (wrptr),
+      .halted_o       (halted),
+      .halt_irq_o     (halt_irq),
+      .threshold_irq_o(threshold_irq),
+      .m_awvalid_o    (m_awvalid_o),
+      .m_awready_i    (m_awready_i),
+      .m_awid_o       (m_awid_o),
+      .m_awaddr_o     (m_awaddr_o),
+      .m_awlen_o      (m_awlen_o),
+      .m_awsize_o     (m_awsize_o),
+      .m_awburst_o    (m_awburst_o),
+      .m_awlock_o     (m_awlock_o),
+      .m_awcache_o    (m_awcache_o),
+      .m_awprot_o     (m_awprot_o),
+      .m_awqos_o      (m_awqos_o),
+      .m_wvalid_o     (m_wvalid_o),
+      .m_wready_i     (m_wready_i),
+      .m_wdata_o      (m_wdata_o),
+      .m_wstrb_o      (m_wstrb_o),
+      .m_wlast_o      (m_wlast_o),
+      .m_bvalid_i     (m_bvalid_i),
+      .m_bready_o     (m_bready_o),
+      .m_bid_i        (m_bid_i),
+      .m_bresp_i      (m_bresp_i)
+  );
+
+  // Interrupt causes
+  logic event_gap;
+  logic event_restart;
+
+  assign event_gap = evt_valid_i &&
+      (evt_i.kind == EvtGap || evt_i.kind == EvtBreak || evt_i.kind == EvtOverrun);
+  assign event_restart = evt_valid_i && evt_i.kind == EvtFeRestart;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      cause[c] = '0;
+      cause[c][IrqRecord] = threshold_irq[c];
+      cause[c][IrqHalt] = halt_irq[c];
+      cause[c][IrqDrop] = drop[c];
+      cause[c][IrqGap] = event_gap;
+      cause[c][IrqRestart] = event_restart;
+    end
+  end
+
+  // Lanes and isolation
+  `SX_ASSERT(CmdHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
+  `SX_ASSERT(CmdFromHost, cmd_valid_o |-> cmd_o.src == SrcHost)
+  `SX_ASSERT(
+      CmdChannelOwned,
+      cmd_valid_o && part_q.part.locked |-> cmd_o.client == ({1'b0, cmd_o.chan} >= part_q.part.chan_split))
+  `SX_ASSERT(ResponseExpected, rsp_valid_i |-> cmd_wait_q)
+  `SX_ASSERT(ResponseFromHostLane, rsp_valid_i |-> rsp_i.src == SrcHost)
+  `SX_ASSERT(CodeHeld, code_req_valid_o && !code_req_ready_i |=> code_req_valid_o && $stable
+                       ({code_req_we_o, code_req_addr_o, code_req_wdata_o}))
+  `SX_ASSERT(CodeResponseExpected, code_rsp_valid_i |-> code_wait_q)
+  `SX_ASSERT(
+      CodeWordOwned,
+      code_req_valid_o |-> code_owner_q == ({1'b0, code_req_addr_o} >= part_q.part.code_split))
+  `SX_ASSERT(DumpChannelOwned,
+             dump_valid_i |-> dump_i.client == ({1'b0, dump_i.chan} >= part_q.part.chan_split))
+  `SX_ASSERT(PartitionOnlyFromClient0, !part_write[1])
+  `SX_ASSERT(PartitionFixedAfterLock, part_q.part.locked |=> $stable(part_q))
+
+endmodule

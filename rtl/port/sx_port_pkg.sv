@@ -1,0 +1,147 @@
+// Register map, ring settings and interrupt causes of the client ports
+package sx_port_pkg;
+
+  import sx_pkg::*;
+
+  // Address map of one client port
+  localparam int unsigned PageW = 8;
+  localparam int unsigned ClientRegW = 12;
+  localparam logic [LiteAddrW-1:0] ChanRegionBase = 20'h10000;
+  localparam logic [LiteAddrW-1:0] CodeRegionBase = 20'h20000;
+  localparam logic [LiteDataW-1:0] IdValue = 32'h5358_4731;
+
+  // Client registers, byte offset in the first 4 KiB
+  typedef enum logic [ClientRegW-1:0] {
+    RegId           = 12'h000,
+    RegClient       = 12'h004,
+    RegPartChan     = 12'h010,
+    RegPartQuota0   = 12'h014,
+    RegPartQuota1   = 12'h018,
+    RegPartCode     = 12'h01C,
+    RegPartSearchW  = 12'h020,
+    RegPartBusW     = 12'h024,
+    RegLock         = 12'h02C,
+    RegAllocChan    = 12'h030,
+    RegAllocQuota   = 12'h034,
+    RegAllocCode    = 12'h038,
+    RegChEnable     = 12'h040,
+    RegChDisable    = 12'h044,
+    RegAdmitStatus  = 12'h048,
+    RegCost         = 12'h04C,
+    RegEnabled0     = 12'h050,
+    RegEnabled1     = 12'h054,
+    RegEnabled2     = 12'h058,
+    RegEnabled3     = 12'h05C,
+    RegRingBase     = 12'h060,
+    RegRingSize     = 12'h064,
+    RegRingRdptr    = 12'h068,
+    RegRingWrptr    = 12'h06C,
+    RegRingCtrl     = 12'h070,
+    RegRingDrops    = 12'h074,
+    RegIrqStatus    = 12'h080,
+    RegIrqEnable    = 12'h084,
+    RegIrqThreshold = 12'h088,
+    RegTimeLo       = 12'h090,
+    RegTimeHi       = 12'h094,
+    RegBlock        = 12'h098
+  } client_reg_e;
+
+  // Channel page fields and the bits that must be zero in each word
+  localparam int unsigned LengthLsb = 16;
+  localparam int unsigned TrackKLsb = 3;
+  localparam int unsigned TrackKW = 5;
+  localparam int unsigned MinTaps = 2;
+  localparam int unsigned MaxTaps = 4;
+  localparam int unsigned MinCoherent = 1;
+  localparam int unsigned MaxCoherent = 20;
+  localparam logic [LiteDataW-1:0] ModeReserved = 32'hFFFF_FFF8;
+  localparam logic [LiteDataW-1:0] PrimReserved = 32'hC000_8000;
+  localparam logic [LiteDataW-1:0] DataReserved = 32'hFFFF_8000;
+  localparam logic [LiteDataW-1:0] SecReserved = 32'hF000_8000;
+  localparam logic [LiteDataW-1:0] DumpReserved = 32'hFFFF_C000;
+  localparam logic [LiteDataW-1:0] InitCodeReserved = 32'hF000_C000;
+  localparam logic [LiteDataW-1:0] TrackReserved = 32'hFFFF_FE00;
+  localparam logic [LiteDataW-1:0] FreqHiReserved = 32'hFFFF_0000;
+  localparam logic [LiteDataW-1:0] CodeRateReserved = 32'hF800_0000;
+
+  // Partition reset values
+  localparam logic [ChanW:0] ChanSplitReset = 8'd64;
+  localparam logic [QuarterW-1:0] QuotaReset = 9'd188;
+  localparam logic [CodeAddrW:0] CodeSplitReset = 16'd16384;
+  localparam int unsigned WeightW = 8;
+  localparam logic [WeightW-1:0] WeightReset = 8'd1;
+  localparam int unsigned PartDataW = NumClients * WeightW;
+
+  // Rings
+  localparam int unsigned RingPtrW = 32;
+  localparam int unsigned RingSizeW = 5;
+  localparam int unsigned MaxRingSize = 20;
+  localparam int unsigned RecordBytesLog2 = 6;
+  localparam int unsigned RingBaseW = AxiAddrW - RecordBytesLog2;
+  localparam int unsigned ThresholdW = 16;
+  localparam logic [ThresholdW-1:0] ThresholdReset = 16'd1;
+
+  // Raw dump and event record fields
+  localparam int unsigned RecTypeLsb = 0;
+  localparam int unsigned RecGapBit = 4;
+  localparam int unsigned RawInvalidBit = 5;
+  localparam int unsigned RawSaturatedBit = 6;
+  localparam int unsigned RawSpanBit = 7;
+  localparam int unsigned RawTapsLsb = 9;
+  localparam int unsigned RawChanLsb = 12;
+  localparam int unsigned RawGenLsb = 19;
+  localparam int unsigned RawEpochLsb = 23;
+  localparam int unsigned RawEpochW = 9;
+  localparam int unsigned RawCorrLsb = 32;
+  localparam int unsigned EventKindLsb = 8;
+  localparam int unsigned EventCountLsb = 32;
+  localparam int unsigned EventIndexLsb = 64;
+
+  // Interrupt causes, bit positions of IRQ_STATUS and IRQ_ENABLE
+  typedef enum logic [2:0] {
+    IrqRecord  = 3'd0,
+    IrqHalt    = 3'd1,
+    IrqDrop    = 3'd2,
+    IrqGap     = 3'd3,
+    IrqRestart = 3'd4,
+    IrqAdmit   = 3'd5
+  } irq_cause_e;
+
+  localparam int unsigned IrqW = 6;
+
+  // Partition and weights, written by client 0 until the lock
+  typedef struct packed {
+    part_t                              part;
+    logic [NumClients-1:0][WeightW-1:0] search_weight;
+    logic [NumClients-1:0][WeightW-1:0] bus_weight;
+  } part_cfg_t;
+
+  // Software side of one ring
+  typedef struct packed {
+    logic [RingBaseW-1:0]  base;
+    logic [RingSizeW-1:0]  size;
+    logic [RingPtrW-1:0]   rdptr;
+    logic                  enable;
+    logic [ThresholdW-1:0] threshold;
+  } ring_cfg_t;
+
+  // One access of an AXI4-Lite port, from arrival to response
+  typedef enum logic [2:0] {
+    LiteIdle,
+    LiteDecode,
+    LiteExecute,
+    LiteCmd,
+    LiteCmdWait,
+    LiteCode,
+    LiteCodeWait,
+    LiteRespond
+  } lite_state_e;
+
+  typedef enum logic [1:0] {
+    RespOkay   = 2'b00,
+    RespExOkay = 2'b01,
+    RespSlvErr = 2'b10,
+    RespDecErr = 2'b11
+  } axi_resp_e;
+
+endpackage

@@ -1,0 +1,726 @@
+// One client's AXI4-Lite subordinate and register file. Accesses are taken one
+// at a time, decoded in one cycle and executed in the next, where a channel
+// page access becomes a host command to the scheduler and a code memory access
+// becomes a request to the code memory. A write that completes in the same
+// cycle as a read arrives is executed first.
+
+`include "sx_assert.svh"
+
+module sx_port_regs
+  import sx_pkg::*;
+  import sx_port_pkg::*;
+#(
+    parameter bit Client = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                   s_awvalid_i,
+    output logic                   s_awready_o,
+    input  logic [  LiteAddrW-1:0] s_awaddr_i,
+    input  logic                   s_wvalid_i,
+    output logic                   s_wready_o,
+    input  logic [  LiteDataW-1:0] s_wdata_i,
+    input  logic [LiteDataW/8-1:0] s_wstrb_i,
+    output logic                   s_bvalid_o,
+    input  logic                   s_bready_i,
+    output logic [            1:0] s_bresp_o,
+    input  logic                   s_arvalid_i,
+    output logic                   s_arready_o,
+    input  logic [  LiteAddrW-1:0] s_araddr_i,
+    output logic                   s_rvalid_o,
+    input  logic                   s_rready_i,
+    output logic [  LiteDataW-1:0] s_rdata_o,
+    output logic [            1:0] s_rresp_o,
+
+    input  part_cfg_t                   part_i,
+    input  logic                        lock_ok_i,
+    output logic                        part_write_o,
+    output client_reg_e                 part_reg_o,
+    output logic        [PartDataW-1:0] part_wdata_o,
+
+    output logic                     cmd_valid_o,
+    input  logic                     cmd_ready_i,
+    output cmd_t                     cmd_o,
+    input  logic                     rsp_valid_i,
+    input  admit_e                   rsp_status_i,
+    input  logic   [  LiteDataW-1:0] rsp_data_i,
+    input  logic   [NumChannels-1:0] enabled_i,
+    input  logic   [NumChannels-1:0] draining_i,
+    input  logic   [   QuarterW-1:0] cost_i,
+
+    output logic                 code_valid_o,
+    input  logic                 code_ready_i,
+    output logic                 code_we_o,
+    output logic [CodeAddrW-1:0] code_addr_o,
+    output logic [CodeWordW-1:0] code_wdata_o,
+    input  logic                 code_rsp_valid_i,
+    input  logic [CodeWordW-1:0] code_rdata_i,
+
+    output ring_cfg_t                ring_o,
+    output logic                     ring_write_o,
+    output logic                     halt_clear_o,
+    input  logic      [RingPtrW-1:0] wrptr_i,
+    input  logic                     halted_i,
+    input  logic      [RingPtrW-1:0] drops_i,
+
+    input  logic [IrqW-1:0] cause_i,
+    output logic            irq_o,
+
+    input sample_index_t count_i
+);
+
+  localparam logic [LiteDataW/8-1:0] FullStrobe = '1;
+  localparam logic [ChanW:0] AllChannels = 8'(NumChannels);
+  localparam logic [CodeAddrW:0] AllWords = 16'(CodeWords);
+  localparam int unsigned WordSelW = $clog2(NumChannels / LiteDataW);
+  localparam int unsigned ChipsPerWordLog2 = $clog2(CodeWordW);
+  localparam int unsigned LiteWordLog2 = $clog2(LiteDataW);
+
+  // Held requests
+  lite_state_e state_q, state_d;
+  logic aw_held_q, aw_held_d;
+  logic w_held_q, w_held_d;
+  logic ar_held_q, ar_held_d;
+  logic [LiteAddrW-1:0] aw_addr_q;
+  logic [LiteAddrW-1:0] ar_addr_q;
+  logic [LiteDataW-1:0] w_data_q;
+  logic [LiteDataW/8-1:0] w_strb_q;
+  logic awready_q;
+  logic wready_q;
+  logic arready_q;
+  logic aw_take;
+  logic w_take;
+  logic ar_take;
+  logic start_write;
+  logic start_read;
+
+  assign aw_take = s_awvalid_i && awready_q;
+  assign w_take = s_wvalid_i && wready_q;
+  assign ar_take = s_arvalid_i && arready_q;
+  assign start_write = state_q == LiteIdle && aw_held_q && w_held_q;
+  assign start_read = state_q == LiteIdle && !start_write && ar_held_q;
+
+  // Current access
+  logic is_write_q;
+  logic [LiteAddrW-1:0] addr_q;
+  logic [LiteDataW-1:0] wdata_q;
+  logic strobe_ok_q;
+
+  // Ownership, fixed once the partition is locked
+  logic locked;
+  logic [ChanW:0] owned_chan_q;
+  logic [ChanW-1:0] chan_offset_q;
+  logic [CodeAddrW:0] owned_code_q;
+  logic [CodeAddrW-1:0] code_offset_q;
+  logic [NumChannels-1:0] own_mask_q;
+  logic [QuarterW-1:0] own_quota_q;
+  logic [ChanW:0] chan_split_clamped;
+  logic [CodeAddrW:0] code_split_clamped;
+
+  assign locked = part_i.part.locked;
+  assign chan_split_clamped = part_i.part.chan_split > AllChannels ? AllChannels :
+      part_i.part.chan_split;
+  assign code_split_clamped = part_i.part.code_split > AllWords ? AllWords : part_i.part.code_split;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_chan_q  <= '0;
+      chan_offset_q <= '0;
+      owned_code_q  <= '0;
+      code_offset_q <= '0;
+      own_mask_q    <= '0;
+      own_quota_q   <= '0;
+    end else if (Client == 1'b0) begin
+      owned_chan_q  <= chan_split_clamped;
+      chan_offset_q <= '0;
+      owned_code_q  <= code_split_clamped;
+      code_offset_q <= '0;
+      own_mask_q    <= ~({NumChannels{1'b1}} << chan_split_clamped);
+      own_quota_q   <= part_i.part.quota0;
+    end else begin
+      owned_chan_q  <= AllChannels - chan_split_clamped;
+      chan_offset_q <= ChanW'(chan_split_clamped);
+      owned_code_q  <= AllWords - code_split_clamped;
+      code_offset_q <= CodeAddrW'(code_split_clamped);
+      own_mask_q    <= {NumChannels{1'b1}} << chan_split_clamped;
+      own_quota_q   <= part_i.part.quota1;
+    end
+  end
+
+  // Decode
+  logic region_client_q;
+  logic region_chan_q;
+  logic region_code_q;
+  logic aligned_q;
+  logic chan_owned_q;
+  logic [ChanW-1:0] global_chan_q;
+  logic [PageW-3:0] page_word_q;
+  logic page_word_known_q;
+  logic page_structural_q;
+  logic page_live_cfg_q;
+  logic page_state_q;
+  logic fields_ok_q;
+  logic code_check_q;
+  logic [CodeAddrW:0] code_end_q;
+  logic word_owned_q;
+  logic [CodeAddrW-1:0] global_word_q;
+  logic enable_chan_ok_q;
+  logic [ChanW-1:0] enable_global_q;
+  logic [ChanW:0] enabled_shift_q;
+
+  logic [PageW-3:0] page_word;
+  logic [ChanW-1:0] rel_chan;
+  logic [CodeAddrW-1:0] rel_word;
+  logic page_known;
+  logic page_structural;
+  logic page_live_cfg;
+  logic page_state;
+  logic fields_ok;
+  logic code_check;
+  logic [CodeAddrW:0] code_end;
+
+  assign page_word = addr_q[PageW-1:2];
+  assign rel_chan  = addr_q[PageW+:ChanW];
+  assign rel_word  = addr_q[2+:CodeAddrW];
+
+  // Channel page words, reserved bits and code extents
+  always_comb begin
+    page_known = 1'b1;
+    page_structural = 1'b0;
+    page_live_cfg = 1'b0;
+    page_state = 1'b0;
+    fields_ok = 1'b1;
+    code_check = 1'b0;
+    code_end = '0;
+
+    case (page_word)
+      RegMode: begin
+        page_structural = 1'b1;
+        fields_ok = (wdata_q & ModeReserved) == '0;
+      end
+      RegPrim: begin
+        page_structural = 1'b1;
+        fields_ok = (wdata_q & PrimReserved) == '0;
+        code_check = 1'b1;
+        code_end = (CodeAddrW + 1)'(wdata_q[CodeAddrW-1:0]) +
+            (CodeAddrW + 1)'(wdata_q[LengthLsb+ChipW-1:LengthLsb+ChipsPerWordLog2]) + 1'b1;
+      end
+      RegData: begin
+        page_structural = 1'b1;
+        fields_ok = (wdata_q & DataReserved) == '0;
+        code_check = 1'b1;
+        code_end = (CodeAddrW + 1)'(wdata_q[CodeAddrW-1:0]) + 1'b1;
+      end
+      RegSec: begin
+        page_structural = 1'b1;
+        fields_ok = (wdata_q & SecReserved) == '0;
+        code_check = 1'b1;
+        code_end = (CodeAddrW + 1)'(wdata_q[CodeAddrW-1:0]) +
+            (CodeAddrW + 1)'(wdata_q[LengthLsb+SecW-1:LengthLsb+ChipsPerWordLog2]) + 1'b1;
+      end
+      RegDump: begin
+        page_structural = 1'b1;
+        fields_ok = (wdata_q & DumpReserved) == '0;
+      end
+      RegInitCode: begin
+        page_structural = 1'b1;
+        fields_ok = (wdata_q & InitCodeReserved) == '0;
+      end
+      RegInitFrac, RegInitCarr, RegStart: begin
+        page_structural = 1'b1;
+      end
+      RegTrack: begin
+        page_live_cfg = 1'b1;
+        fields_ok = (wdata_q & TrackReserved) == '0 &&
+            wdata_q[TapsW-1:0] >= TapsW'(MinTaps) && wdata_q[TapsW-1:0] <= TapsW'(MaxTaps) &&
+            wdata_q[TrackKLsb+:TrackKW] >= TrackKW'(MinCoherent) &&
+            wdata_q[TrackKLsb+:TrackKW] <= TrackKW'(MaxCoherent);
+      end
+      RegFreqHi: begin
+        fields_ok = (wdata_q & FreqHiReserved) == '0;
+      end
+      RegCodeRate: begin
+        fields_ok = (wdata_q & CodeRateReserved) == '0;
+      end
+      RegFreqLo, RegRate, RegSlew: begin
+      end
+      RegState: begin
+        page_state = 1'b1;
+      end
+      default: begin
+        page_known = 1'b0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_client_q <= 1'b0;
+      region_chan_q <= 1'b0;
+      region_code_q <= 1'b0;
+      aligned_q <= 1'b0;
+      chan_owned_q <= 1'b0;
+      global_chan_q <= '0;
+      page_word_q <= '0;
+      page_word_known_q <= 1'b0;
+      page_structural_q <= 1'b0;
+      page_live_cfg_q <= 1'b0;
+      page_state_q <= 1'b0;
+      fields_ok_q <= 1'b0;
+      code_check_q <= 1'b0;
+      code_end_q <= '0;
+      word_owned_q <= 1'b0;
+      global_word_q <= '0;
+      enable_chan_ok_q <= 1'b0;
+      enable_global_q <= '0;
+      enabled_shift_q <= '0;
+    end else if (state_q == LiteDecode) begin
+      region_client_q <= addr_q[LiteAddrW-1:ClientRegW] == '0;
+      region_chan_q <= addr_q[LiteAddrW-1:PageW+ChanW] == ChanRegionBase[LiteAddrW-1:PageW+ChanW];
+      region_code_q <= addr_q[LiteAddrW-1:CodeAddrW+2] == CodeRegionBase[LiteAddrW-1:CodeAddrW+2];
+      aligned_q <= addr_q[1:0] == '0;
+      chan_owned_q <= {1'b0, rel_chan} < owned_chan_q;
+      global_chan_q <= rel_chan + chan_offset_q;
+      page_word_q <= page_word;
+      page_word_known_q <= page_known;
+      page_structural_q <= page_structural;
+      page_live_cfg_q <= page_live_cfg;
+      page_state_q <= page_state;
+      fields_ok_q <= fields_ok;
+      code_check_q <= code_check;
+      code_end_q <= code_end;
+      word_owned_q <= {1'b0, rel_word} < owned_code_q;
+      global_word_q <= rel_word + code_offset_q;
+      enable_chan_ok_q <= wdata_q < LiteDataW'(owned_chan_q);
+      enable_global_q <= wdata_q[ChanW-1:0] + chan_offset_q;
+      enabled_shift_q <= {1'b0, chan_offset_q} +
+          (ChanW + 1)'({addr_q[2+:WordSelW], {LiteWordLog2{1'b0}}});
+    end
+  end
+
+  // Execute
+  logic [ClientRegW-1:0] offset;
+  logic [LiteDataW-1:0] enabled_word;
+  logic busy_structural;
+  logic code_fits;
+
+  assign offset = addr_q[ClientRegW-1:0];
+  assign enabled_word = LiteDataW'((enabled_i & own_mask_q) >> enabled_shift_q);
+  assign busy_structural = enabled_i[global_chan_q] || draining_i[global_chan_q];
+  assign code_fits = !code_check_q || code_end_q <= owned_code_q;
+
+  // Register file
+  logic [RingBaseW-1:0] ring_base_q;
+  logic [RingSizeW-1:0] ring_size_q;
+  logic [RingPtrW-1:0] ring_rdptr_q;
+  logic ring_enable_q;
+  logic [IrqW-1:0] irq_status_q, irq_status_d;
+  logic [IrqW-1:0] irq_enable_q;
+  logic [ThresholdW-1:0] threshold_q;
+  logic [SampleCountW-LiteDataW-1:0] time_hi_q;
+  logic [2:0] admit_status_q;
+  logic irq_q;
+
+  // Execute outcome
+  logic exec_error;
+  logic exec_cmd;
+  logic exec_code;
+  logic [LiteDataW-1:0] exec_rdata;
+  cmd_op_e exec_op;
+  logic [ChanW-1:0] exec_chan;
+  chan_reg_e exec_word;
+  logic write_ring_base;
+  logic write_ring_size;
+  logic write_ring_rdptr;
+  logic write_ring_ctrl;
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic write_threshold;
+  logic write_partition;
+  logic read_time_lo;
+
+  always_comb begin
+    exec_error = 1'b0;
+    exec_cmd = 1'b0;
+    exec_code = 1'b0;
+    exec_rdata = '0;
+    exec_op = OpCfgRead;
+    exec_chan = global_chan_q;
+    exec_word = chan_reg_e'(page_word_q);
+    write_ring_base = 1'b0;
+    write_ring_size = 1'b0;
+    write_ring_rdptr = 1'b0;
+    write_ring_ctrl = 1'b0;
+    write_irq_status = 1'b0;
+    write_irq_enable = 1'b0;
+    write_threshold = 1'b0;
+    write_partition = 1'b0;
+    read_time_lo = 1'b0;
+
+    if (!aligned_q || (is_write_q && !strobe_ok_q)) begin
+      exec_error = 1'b1;
+    end else if (region_client_q) begin
+      if (is_write_q) begin
+        case (offset)
+          RegPartChan, RegPartQuota0, RegPartQuota1, RegPartCode, RegPartSearchW, RegPartBusW: begin
+            exec_error = Client != 1'b0 || locked;
+            write_partition = !exec_error;
+          end
+          RegLock: begin
+            exec_error = Client != 1'b0 || locked || (wdata_q[0] && !lock_ok_i);
+            write_partition = !exec_error;
+          end
+          RegChEnable, RegChDisable: begin
+            exec_error = !enable_chan_ok_q;
+            exec_cmd = enable_chan_ok_q;
+            exec_op = offset == RegChEnable ? OpEnable : OpDisable;
+            exec_chan = enable_global_q;
+            exec_word = RegMode;
+          end
+          RegRingBase: write_ring_base = 1'b1;
+          RegRingSize: begin
+            exec_error = wdata_q[RingSizeW-1:0] > RingSizeW'(MaxRingSize);
+            write_ring_size = !exec_error;
+          end
+          RegRingRdptr: write_ring_rdptr = 1'b1;
+          RegRingCtrl: write_ring_ctrl = 1'b1;
+          RegIrqStatus: write_irq_status = 1'b1;
+          RegIrqEnable: write_irq_enable = 1'b1;
+          RegIrqThreshold: write_threshold = 1'b1;
+          default: exec_error = 1'b1;
+        endcase
+      end else begin
+        case (offset)
+          RegId: exec_rdata = IdValue;
+          RegClient: exec_rdata = LiteDataW'(Client);
+          RegPartChan: exec_rdata = LiteDataW'(part_i.part.chan_split);
+          RegPartQuota0: exec_rdata = LiteDataW'(part_i.part.quota0);
+          RegPartQuota1: exec_rdata = LiteDataW'(part_i.part.quota1);
+          RegPartCode: exec_rdata = LiteDataW'(part_i.part.code_split);
+          RegPartSearchW: exec_rdata = LiteDataW'(part_i.search_weight);
+          RegPartBusW: exec_rdata = LiteDataW'(part_i.bus_weight);
+          RegLock: exec_rdata = LiteDataW'(locked);
+          RegAllocChan: exec_rdata = LiteDataW'(owned_chan_q);
+          RegAllocQuota: exec_rdata = LiteDataW'(own_quota_q);
+          RegAllocCode: exec_rdata = LiteDataW'(owned_code_q);
+          RegChEnable, RegChDisable: exec_rdata = '0;
+          RegAdmitStatus: exec_rdata = LiteDataW'(admit_status_q);
+          RegCost: exec_rdata = LiteDataW'(cost_i);
+          RegEnabled0, RegEnabled1, RegEnabled2, RegEnabled3: exec_rdata = enabled_word;
+          RegRingBase: exec_rdata = {ring_base_q, {RecordBytesLog2{1'b0}}};
+          RegRingSize: exec_rdata = LiteDataW'(ring_size_q);
+          RegRingRdptr: exec_rdata = ring_rdptr_q;
+          RegRingWrptr: exec_rdata = wrptr_i;
+          RegRingCtrl: exec_rdata = LiteDataW'({halted_i, ring_enable_q});
+          RegRingDrops: exec_rdata = drops_i;
+          RegIrqStatus: exec_rdata = LiteDataW'(irq_status_q);
+          RegIrqEnable: exec_rdata = LiteDataW'(irq_enable_q);
+          RegIrqThreshold: exec_rdata = LiteDataW'(threshold_q);
+          RegTimeLo: begin
+            exec_rdata   = count_i[LiteDataW-1:0];
+            read_time_lo = 1'b1;
+          end
+          RegTimeHi: exec_rdata = LiteDataW'(time_hi_q);
+          RegBlock: exec_rdata = count_i[SampleCountW-1-:BlockW];
+          default: exec_error = 1'b1;
+        endcase
+      end
+    end else if (region_chan_q) begin
+      if (!locked || !chan_owned_q || !page_word_known_q) begin
+        exec_error = 1'b1;
+      end else if (is_write_q) begin
+        exec_error = page_state_q || !fields_ok_q || !code_fits ||
+            (page_structural_q && busy_structural);
+        exec_cmd = !exec_error;
+        exec_op = page_structural_q || page_live_cfg_q ? OpCfgWrite : OpCtlWrite;
+      end else begin
+        exec_cmd = 1'b1;
+        exec_op = page_state_q ? OpStateRead :
+            page_structural_q || page_live_cfg_q ? OpCfgRead : OpCtlRead;
+      end
+    end else if (region_code_q) begin
+      exec_error = !locked || !word_owned_q;
+      exec_code  = !exec_error;
+    end else begin
+      exec_error = 1'b1;
+    end
+  end
+
+  // Access sequence
+  logic response_done;
+  logic [1:0] resp_q;
+  logic [LiteDataW-1:0] rdata_q;
+  cmd_t cmd_q;
+  logic code_we_q;
+  logic [CodeAddrW-1:0] code_addr_q;
+
+  assign response_done = state_q == LiteRespond && (is_write_q ? s_bready_i : s_rready_i);
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      LiteIdle: begin
+        if (start_write || start_read) begin
+          state_d = LiteDecode;
+        end
+      end
+      LiteDecode: state_d = LiteExecute;
+      LiteExecute: begin
+        if (exec_cmd) begin
+          state_d = LiteCmd;
+        end else if (exec_code) begin
+          state_d = LiteCode;
+        end else begin
+          state_d = LiteRespond;
+        end
+      end
+      LiteCmd: begin
+        if (cmd_ready_i) begin
+          state_d = LiteCmdWait;
+        end
+      end
+      LiteCmdWait: begin
+        if (rsp_valid_i) begin
+          state_d = LiteRespond;
+        end
+      end
+      LiteCode: begin
+        if (code_ready_i) begin
+          state_d = LiteCodeWait;
+        end
+      end
+      LiteCodeWait: begin
+        if (code_rsp_valid_i) begin
+          state_d = LiteRespond;
+        end
+      end
+      LiteRespond: begin
+        if (response_done) begin
+          state_d = LiteIdle;
+        end
+      end
+      default: state_d = LiteIdle;
+    endcase
+  end
+
+  always_comb begin
+    aw_held_d = aw_held_q;
+    w_held_d  = w_held_q;
+    ar_held_d = ar_held_q;
+    if (aw_take) begin
+      aw_held_d = 1'b1;
+    end
+    if (w_take) begin
+      w_held_d = 1'b1;
+    end
+    if (ar_take) begin
+      ar_held_d = 1'b1;
+    end
+    if (response_done && is_write_q) begin
+      aw_held_d = 1'b0;
+      w_held_d  = 1'b0;
+    end
+    if (response_done && !is_write_q) begin
+      ar_held_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LiteIdle;
+      aw_held_q <= 1'b0;
+      w_held_q <= 1'b0;
+      ar_held_q <= 1'b0;
+      aw_addr_q <= '0;
+      ar_addr_q <= '0;
+      w_data_q <= '0;
+      w_strb_q <= '0;
+      awready_q <= 1'b0;
+      wready_q <= 1'b0;
+      arready_q <= 1'b0;
+      is_write_q <= 1'b0;
+      addr_q <= '0;
+      wdata_q <= '0;
+      strobe_ok_q <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      aw_held_q <= aw_held_d;
+      w_held_q  <= w_held_d;
+      ar_held_q <= ar_held_d;
+      awready_q <= state_d == LiteIdle && !aw_held_d;
+      wready_q  <= state_d == LiteIdle && !w_held_d;
+      arready_q <= state_d == LiteIdle && !ar_held_d;
+
+      if (aw_take) begin
+        aw_addr_q <= s_awaddr_i;
+      end
+      if (w_take) begin
+        w_data_q <= s_wdata_i;
+        w_strb_q <= s_wstrb_i;
+      end
+      if (ar_take) begin
+        ar_addr_q <= s_araddr_i;
+      end
+
+      if (start_write) begin
+        is_write_q  <= 1'b1;
+        addr_q      <= aw_addr_q;
+        wdata_q     <= w_data_q;
+        strobe_ok_q <= w_strb_q == FullStrobe;
+      end else if (start_read) begin
+        is_write_q  <= 1'b0;
+        addr_q      <= ar_addr_q;
+        wdata_q     <= '0;
+        strobe_ok_q <= 1'b1;
+      end
+    end
+  end
+
+  // Command, code request and response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_q <= RespOkay;
+      rdata_q <= '0;
+      cmd_q <= '0;
+      code_we_q <= 1'b0;
+      code_addr_q <= '0;
+      admit_status_q <= '0;
+    end else begin
+      if (state_q == LiteExecute) begin
+        resp_q <= exec_error ? RespSlvErr : RespOkay;
+        rdata_q <= exec_error ? '0 : exec_rdata;
+        cmd_q.src <= SrcHost;
+        cmd_q.op <= exec_op;
+        cmd_q.client <= Client;
+        cmd_q.chan <= exec_chan;
+        cmd_q.word <= exec_word;
+        cmd_q.gen <= '0;
+        cmd_q.data <= is_write_q && exec_op != OpEnable && exec_op != OpDisable ? wdata_q : '0;
+        code_we_q <= is_write_q;
+        code_addr_q <= global_word_q;
+      end
+
+      if (state_q == LiteCmdWait && rsp_valid_i) begin
+        resp_q  <= rsp_status_i == AdmitAccepted ? RespOkay : RespSlvErr;
+        rdata_q <= rsp_status_i == AdmitAccepted && !is_write_q ? rsp_data_i : '0;
+        if (cmd_q.op == OpEnable || cmd_q.op == OpDisable) begin
+          admit_status_q <= rsp_status_i;
+        end
+      end
+
+      if (state_q == LiteCodeWait && code_rsp_valid_i) begin
+        rdata_q <= is_write_q ? '0 : code_rdata_i;
+      end
+    end
+  end
+
+  // Client register writes
+  logic admit_refused;
+
+  assign admit_refused = state_q == LiteCmdWait && rsp_valid_i && cmd_q.op == OpEnable &&
+      rsp_status_i != AdmitAccepted;
+
+  always_comb begin
+    irq_status_d = irq_status_q;
+    if (state_q == LiteExecute && write_irq_status) begin
+      irq_status_d = irq_status_q & ~wdata_q[IrqW-1:0];
+    end
+    irq_status_d = irq_status_d | cause_i;
+    irq_status_d[IrqAdmit] = irq_status_d[IrqAdmit] | admit_refused;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+      ring_rdptr_q <= '0;
+      ring_enable_q <= 1'b0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      threshold_q <= ThresholdReset;
+      time_hi_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      if (state_q == LiteExecute) begin
+        if (write_ring_base) begin
+          ring_base_q <= wdata_q[LiteDataW-1:RecordBytesLog2];
+        end
+        if (write_ring_size) begin
+          ring_size_q <= wdata_q[RingSizeW-1:0];
+        end
+        if (write_ring_rdptr) begin
+          ring_rdptr_q <= wdata_q;
+        end
+        if (write_ring_ctrl) begin
+          ring_enable_q <= wdata_q[0];
+        end
+        if (write_irq_enable) begin
+          irq_enable_q <= wdata_q[IrqW-1:0];
+        end
+        if (write_threshold) begin
+          threshold_q <= wdata_q[ThresholdW-1:0];
+        end
+        if (read_time_lo) begin
+          time_hi_q <= count_i[SampleCountW-1:LiteDataW];
+        end
+      end
+      irq_q <= |(irq_status_d & (state_q == LiteExecute && write_irq_enable ?
+          wdata_q[IrqW-1:0] : irq_enable_q));
+    end
+  end
+
+  // Outputs
+  assign s_awready_o = awready_q;
+  assign s_wready_o = wready_q;
+  assign s_arready_o = arready_q;
+  assign s_bvalid_o = state_q == LiteRespond && is_write_q;
+  assign s_bresp_o = resp_q;
+  assign s_rvalid_o = state_q == LiteRespond && !is_write_q;
+  assign s_rdata_o = rdata_q;
+  assign s_rresp_o = resp_q;
+
+  assign part_write_o = state_q == LiteExecute && write_partition;
+  assign part_reg_o = client_reg_e'(offset);
+  assign part_wdata_o = wdata_q[PartDataW-1:0];
+
+  assign cmd_valid_o = state_q == LiteCmd;
+  assign cmd_o = cmd_q;
+
+  assign code_valid_o = state_q == LiteCode;
+  assign code_we_o = code_we_q;
+  assign code_addr_o = code_addr_q;
+  assign code_wdata_o = wdata_q;
+
+  assign ring_o.base = ring_base_q;
+  assign ring_o.size = ring_size_q;
+  assign ring_o.rdptr = ring_rdptr_q;
+  assign ring_o.enable = ring_enable_q;
+  assign ring_o.threshold = threshold_q;
+  assign ring_write_o = state_q == LiteExecute &&
+      (write_ring_base || write_ring_size || write_ring_rdptr || write_ring_ctrl);
+  assign halt_clear_o = state_q == LiteExecute && write_ring_ctrl && wdata_q[1];
+  assign irq_o = irq_q;
+
+  // Protocol checks
+  `SX_ASSERT(AwHeldStable, s_awvalid_i && !s_awready_o |=> s_awvalid_i && $stable(s_awaddr_i))
+  `SX_ASSERT(WHeldStable, s_wvalid_i && !s_wready_o |=> s_wvalid_i && $stable(s_wdata_i) && $stable
+                          (s_wstrb_i))
+  `SX_ASSERT(ArHeldStable, s_arvalid_i && !s_arready_o |=> s_arvalid_i && $stable(s_araddr_i))
+  `SX_ASSERT(BHeldStable, s_bvalid_o && !s_bready_i |=> s_bvalid_o && $stable(s_bresp_o))
+  `SX_ASSERT(RHeldStable, s_rvalid_o && !s_rready_i |=> s_rvalid_o && $stable(s_rdata_o) && $stable
+                          (s_rresp_o))
+  `SX_ASSERT(NoTakeWhileBusy, state_q != LiteIdle |-> !aw_take && !w_take && !ar_take)
+  `SX_ASSERT(CmdHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
+  `SX_ASSERT(CodeHeld, code_valid_o && !code_ready_i |=> code_valid_o && $stable(code_addr_o)
+                       && $stable(code_we_o))
+  `SX_ASSERT(ResponseOnlyWhenWaiting, rsp_valid_i |-> state_q == LiteCmdWait)
+  `SX_ASSERT(CodeResponseOnlyWhenWaiting, code_rsp_valid_i |-> state_q == LiteCodeWait)
+  `SX_ASSERT(LockNeverClears, locked |=> locked)
+  `SX_ASSERT_KNOWN(AwAddrKnown, s_awvalid_i ? s_awaddr_i : '0)
+  `SX_ASSERT_KNOWN(WDataKnown, s_wvalid_i ? {s_wdata_i, s_wstrb_i} : '0)
+  `SX_ASSERT_KNOWN(ArAddrKnown, s_arvalid_i ? s_araddr_i : '0)
+  `SX_ASSERT_KNOWN(ReadyKnown, {s_awready_o, s_wready_o, s_arready_o, s_bvalid_o, s_rvalid_o})
+
+endmodule

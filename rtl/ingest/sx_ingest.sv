@@ -48,7 +48,17 @@ module sx_ingest
   logic fifo_rd_rst_n;
   logic fifo_live;
 
+  logic core_rst_n;
+
+  // The pins themselves are combined, so that the derived resets take an
+  // edge from either pin even when a synchronized copy starts out low.
   assign any_rst_n = rst_ni && fe_rst_ni;
+
+  sx_rst_sync u_core_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(core_rst_n)
+  );
 
   sx_rst_sync u_fe_rst_sync (
       .clk_i (fe_clk_i),
@@ -67,7 +77,7 @@ module sx_ingest
       .ResetValue(1'b0)
   ) u_live_sync (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(core_rst_n),
       .d_i   (fifo_rd_rst_n),
       .q_o   (fifo_live)
   );
@@ -120,7 +130,7 @@ module sx_ingest
 
   sx_ingest_core u_core (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (core_rst_n),
       .fifo_live_i  (fifo_live),
       .fifo_valid_i (fifo_rd_valid),
       .fifo_ready_o (fifo_rd_ready),

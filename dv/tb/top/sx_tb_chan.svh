@@ -1,0 +1,91 @@
+// One channel as the bench programs it, with its page writes and results
+
+class sx_tb_chan;
+  int client;
+  int rel;
+  int abs;
+  string name;
+
+  // Page values before the enable, in write order
+  bit [7:0] setup_offset[$];
+  bit [31:0] setup_data[$];
+
+  // Page writes after the enable and the first round block that sees each
+  bit [7:0] live_offset[$];
+  bit [31:0] live_data[$];
+  longint live_block[$];
+
+  // Mirror used during the run to predict page responses
+  sx_ref_channel mirror;
+
+  bit enabled;
+  gen_t gen;
+  int phase;
+  bit decim;
+  longint start_block;
+  longint enable_block;
+
+  // Prediction: dumps, the round block that closed each, the last raw
+  // sample index of each epoch (-1 when not derived) and whether it must
+  // have arrived by the end of the run
+  sx_ref_dump expected[$];
+  longint expected_block[$];
+  longint expected_last[$];
+  int must_count;
+  int boundary_first;
+  int boundary_last;
+
+  sx_tb_record observed[$];
+
+  // Model position of each observed dump, and dumps a ring dropped
+  int matched[$];
+  int skipped;
+
+  function new(int client, int rel, int abs, int code_words);
+    this.client = client;
+    this.rel = rel;
+    this.abs = abs;
+    name = $sformatf("client %0d channel %0d", client, rel);
+    mirror = new(abs, 1'(client));
+    mirror.code_words_owned = code_words;
+  endfunction
+
+  function void clear_prediction();
+    expected.delete();
+    expected_block.delete();
+    expected_last.delete();
+    must_count = 0;
+    boundary_first = 0;
+    boundary_last = 0;
+  endfunction
+endclass
+
+// Description of a channel and the satellite it follows
+class sx_tb_chan_spec;
+  bit boc;
+  bit pilot;
+  bit decim;
+  int code_len = 1023;
+  int sec_len = 1;
+  int dump_len = 1023;
+  int taps_n = 2;
+  int coh_k = 1;
+  bit with_data_code;
+  real doppler;
+  real doppler_rate;
+  real code_phase;
+  real cn0 = 48.0;
+  bit add_satellite = 1'b1;
+
+  // A decimated channel whose start block opens a group of its phase, so
+  // the first visit neither waits nor spans
+  bit align_group;
+
+  // Direct NCO values, used instead of the satellite when set
+  bit direct;
+  longint code_rate;
+  longint init_chip;
+  longint init_frac;
+  longint carr_freq;
+  longint carr_rate;
+endclass

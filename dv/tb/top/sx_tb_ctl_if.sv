@@ -1,0 +1,10 @@
+// Bench clocks, resets and cycle counts
+interface sx_tb_ctl_if;
+  logic    clk;
+  logic    fe_clk;
+  logic    rst_n;
+  logic    fe_rst_n;
+  logic    core_run;
+  longint  core_cycles;
+  logic [1:0] irq;
+endinterface

@@ -1,0 +1,767 @@
+// Environment: drivers, memory, rings, model and the end-of-run comparison
+
+// An ingest event we expect both clients to receive
+class sx_tb_event_expect;
+  event_kind_e kind;
+  longint index_lo;
+  longint index_hi;
+  longint count;
+  longint end_lo;
+  longint end_hi;
+endclass
+
+class sx_tb_env;
+  virtual sx_tb_ctl_if ctl;
+
+  sx_tb_axil bus[2];
+  sx_tb_axi_mem mem;
+  sx_tb_fe fe;
+  sx_signal sig;
+  sx_rng rng;
+  sx_tb_ring_reader ring[2];
+  semaphore poll_lock[2];
+
+  sx_ref_code_mem code;
+  sx_ref_samples samples;
+  sx_ref_engine engine;
+  sx_ref_admission admission;
+  part_t part;
+
+  sx_tb_chan chans[$];
+  sx_tb_chan_spec specs[$];
+  sx_sat sats[$];
+  int code_next[2];
+  sx_tb_event_expect events[$];
+
+  // Sample ranges that a gap may have taken, as first index and count, and
+  // blocks voided by a front-end restart
+  longint lost_first[$];
+  longint lost_count[$];
+  longint void_blocks[$];
+
+  bit check_latency = 1'b1;
+  bit drop_tolerant[2];
+  longint seed;
+  int first_segment;
+  int tracking_records;
+  int dumps_compared;
+  int dumps_valid;
+  int dumps_span;
+  int latency_checked;
+  longint latency_max[2];
+  int events_compared;
+
+  function new(virtual sx_tb_ctl_if ctl, virtual sx_tb_axil_if lite0, virtual sx_tb_axil_if lite1,
+               virtual sx_tb_axi_if axi, virtual sx_tb_fe_if fe_vif, longint seed, sig_mode_e mode);
+    this.ctl = ctl;
+    this.seed = seed;
+    rng = new(seed);
+    sig = new(mode, seed);
+    bus[0] = new(lite0, 0);
+    bus[1] = new(lite1, 1);
+    mem = new(axi, ctl);
+    fe = new(fe_vif, ctl, sig);
+    for (int c = 0; c < 2; c++) begin
+      ring[c] = new(bus[c], mem, ctl, c);
+      poll_lock[c] = new(1);
+    end
+    new_phase();
+  endfunction
+
+  // Model state for a fresh time base, after power-on or a core reset
+  function void new_phase();
+    code = new();
+    samples = new();
+    engine = new(code, samples);
+    admission = new();
+    part = admission.part;
+    engine.part = part;
+    chans.delete();
+    events.delete();
+    lost_first.delete();
+    lost_count.delete();
+    void_blocks.delete();
+    code_next = '{0, 0};
+    first_segment = fe.segments.size();
+    for (int c = 0; c < 2; c++) begin
+      ring[c].records.delete();
+      ring[c].rd = 0;
+      ring[c].enabled = 1'b0;
+    end
+  endfunction
+
+  task start();
+    bus[0].idle();
+    bus[1].idle();
+    fork
+      fe.run();
+      mem.run();
+    join_none
+  endtask
+
+  task power_on();
+    repeat (4) @(posedge ctl.fe_clk);
+    ctl.fe_rst_n <= 1'b1;
+    repeat (20) @(posedge ctl.clk);
+    ctl.rst_n <= 1'b1;
+    repeat (4) @(posedge ctl.clk);
+  endtask
+
+  // Ring readers in the background, as client software would run
+  task start_readers(int poll_cycles = 400);
+    for (int c = 0; c < 2; c++) begin
+      automatic int client = c;
+      ring[client].poll_cycles = poll_cycles;
+      fork
+        reader_loop(client);
+      join_none
+    end
+  endtask
+
+  // A loop left over from an earlier start ends at its next wake-up
+  task reader_loop(int client);
+    int run = ++ring[client].runs;
+    ring[client].running = 1'b1;
+    while (ring[client].running && ring[client].runs == run) begin
+      repeat (ring[client].poll_cycles) @(posedge ctl.clk);
+      if (ring[client].running && ring[client].runs == run && ctl.rst_n) poll(client);
+    end
+  endtask
+
+  task poll(int client);
+    poll_lock[client].get();
+    ring[client].poll();
+    poll_lock[client].put();
+  endtask
+
+  task stop_readers();
+    for (int c = 0; c < 2; c++) ring[c].stop();
+    for (int c = 0; c < 2; c++) begin
+      poll_lock[c].get();
+      poll_lock[c].put();
+    end
+  endtask
+
+  // Partition and lock through client 0
+  task lock_partition(int chan_split = 64, int quota0 = 188, int quota1 = 188,
+                      int code_split = 16384);
+    bus[0].wr(AddrPartChan, 32'(chan_split));
+    bus[0].wr(AddrPartQuota0, 32'(quota0));
+    bus[0].wr(AddrPartQuota1, 32'(quota1));
+    bus[0].wr(AddrPartCode, 32'(code_split));
+    bus[0].wr(AddrLock, 32'h1);
+    bus[0].rd_expect(AddrLock, 32'h1, "LOCK");
+    part.locked = 1'b1;
+    part.chan_split = (ChanW + 1)'(chan_split);
+    part.quota0 = QuarterW'(quota0);
+    part.quota1 = QuarterW'(quota1);
+    part.code_split = (CodeAddrW + 1)'(code_split);
+    engine.part = part;
+    admission.part = part;
+  endtask
+
+  task open_rings(int log2_size = 10);
+    ring[0].open(32'h1000_0000, log2_size);
+    ring[1].open(32'h2000_0000, log2_size);
+  endtask
+
+  function int code_words(int client);
+    return client ? int'(CodeWords) - int'(part.code_split) : int'(part.code_split);
+  endfunction
+
+  function int chan_abs(int client, int rel);
+    return client ? int'(part.chan_split) + rel : rel;
+  endfunction
+
+  // Writes a code into the client's partition and into the model; returns the relative base
+  task load_code(int client, bit chips[], output int rel_base);
+    int words = (chips.size() + 31) / 32;
+    int global_base;
+    rel_base = code_next[client];
+    code_next[client] += words;
+    global_base = (client ? int'(part.code_split) : 0) + rel_base;
+    code.place(global_base, chips);
+    for (int w = 0; w < words; w++) begin
+      bus[client].wr(AddrCodeMem + 20'(4 * (rel_base + w)), code.word[global_base+w], RespOkay,
+                     "code word");
+    end
+  endtask
+
+  // Satellites must be in the signal before its first sample is made
+  function sx_sat plan_satellite(sx_tb_chan_spec spec);
+    sx_sat sat = new();
+    sat.random_codes(rng, spec.code_len, spec.sec_len > 1 ? spec.sec_len : 0, 0,
+                     spec.with_data_code);
+    sat.boc = spec.boc;
+    sat.doppler = spec.doppler;
+    sat.doppler_rate = spec.doppler_rate;
+    sat.code_phase = spec.code_phase;
+    sat.carr_phase = real'(rng.below(1000)) / 1000.0;
+    sat.cn0 = spec.cn0;
+    if (spec.add_satellite) sig.add_sat(sat);
+    return sat;
+  endfunction
+
+  // Page write with the response the model expects
+  task page_write(sx_tb_chan ch, bit [7:0] offset, bit [31:0] data, bit setup);
+    bit ok = ch.mirror.write_reg(page_word(offset), data);
+    bus[ch.client].wr(page_addr(ch.rel, offset), data, ok ? RespOkay : RespSlverr, $sformatf(
+                      "%s page 0x%02h", ch.name, offset));
+    if (!ok) return;
+    if (setup) begin
+      ch.setup_offset.push_back(offset);
+      ch.setup_data.push_back(data);
+    end
+  endtask
+
+  // Live write placed in the middle of a block, after the previous block's
+  // round has read its contexts and before this block's round starts
+  task timed_write(sx_tb_chan ch, bit [7:0] offset, bit [31:0] data);
+    longint block;
+    bit ok;
+    fe.wait_block_offset(96);
+    block = fe.block_now();
+    ok = ch.mirror.write_reg(page_word(offset), data);
+    bus[ch.client].wr(page_addr(ch.rel, offset), data, ok ? RespOkay : RespSlverr, $sformatf(
+                      "%s live page 0x%02h", ch.name, offset));
+    sx_tb_log::check("bench write timing", fe.block_now() == block && fe.index_now() % 256 < 224,
+                     $sformatf("%s write at block %0d finished late", ch.name, block));
+    if (ok) begin
+      ch.live_offset.push_back(offset);
+      ch.live_data.push_back(data);
+      ch.live_block.push_back(block);
+    end
+  endtask
+
+  // Channel page, codes and NCO words; the channel is not enabled yet
+  task program_channel(int client, int rel, sx_tb_chan_spec spec, sx_sat sat, output sx_tb_chan ch,
+                       input int start_margin = 5, input int predicted_phase = 0);
+    int prim_base;
+    int data_base;
+    int sec_base;
+    int sec_len;
+    bit zero_chip[] = new[1];
+    longint code_rate;
+    longint init_chip;
+    longint init_frac;
+    longint init_sec;
+    longint init_carr;
+    longint carr_freq;
+    longint carr_rate;
+
+    ch = new(client, rel, chan_abs(client, rel), code_words(client));
+    chans.push_back(ch);
+
+    load_code(client, sat.code, prim_base);
+    if (sat.data_code.size() > 0) load_code(client, sat.data_code, data_base);
+    else data_base = prim_base;
+    if (sat.sec.size() > 0) begin
+      load_code(client, sat.sec, sec_base);
+      sec_len = sat.sec.size();
+    end else begin
+      zero_chip[0] = 1'b0;
+      load_code(client, zero_chip, sec_base);
+      sec_len = 1;
+    end
+
+    ch.start_block = fe.block_now() + start_margin;
+    ch.decim = spec.decim;
+    if (spec.decim && spec.align_group) begin
+      while (int'((ch.start_block + 3) % 4) != predicted_phase) ch.start_block++;
+    end
+    if (spec.direct) begin
+      code_rate = spec.code_rate;
+      init_chip = spec.init_chip;
+      init_frac = spec.init_frac;
+      init_sec  = 0;
+      init_carr = 0;
+      carr_freq = spec.carr_freq;
+      carr_rate = spec.carr_rate;
+    end else begin
+      nco_for(sat, ch.start_block, code_rate, init_chip, init_frac, init_sec, init_carr, carr_freq,
+              carr_rate);
+    end
+
+    page_write(ch, PageMode, {29'h0, spec.decim, spec.pilot, spec.boc}, 1'b1);
+    page_write(ch, PagePrim, 32'(prim_base) | (32'(spec.code_len - 1) << 16), 1'b1);
+    page_write(ch, PageData, 32'(data_base), 1'b1);
+    page_write(ch, PageSec, 32'(sec_base) | (32'(sec_len - 1) << 16), 1'b1);
+    page_write(ch, PageDump, 32'(spec.dump_len - 1), 1'b1);
+    page_write(ch, PageInitCode, 32'(init_chip) | (32'(init_sec) << 16), 1'b1);
+    page_write(ch, PageInitFrac, 32'(init_frac), 1'b1);
+    page_write(ch, PageInitCarr, 32'(init_carr), 1'b1);
+    page_write(ch, PageStart, 32'(ch.start_block), 1'b1);
+    page_write(ch, PageTrack, 32'(spec.taps_n) | (32'(spec.coh_k) << 3) | (32'h1 << 8), 1'b1);
+    page_write(ch, PageFreqLo, carr_freq[31:0], 1'b1);
+    page_write(ch, PageFreqHi, {16'h0, carr_freq[47:32]}, 1'b1);
+    page_write(ch, PageRate, carr_rate[31:0], 1'b1);
+    page_write(ch, PageCodeRate, code_rate[31:0], 1'b1);
+  endtask
+
+  // NCO words that follow a satellite from the first sample of a block
+  function void nco_for(sx_sat sat, longint block, output longint code_rate,
+                        output longint init_chip, output longint init_frac, output longint init_sec,
+                        output longint init_carr, output longint carr_freq,
+                        output longint carr_rate);
+    sx_tb_segment segment = fe.segments[$];
+    real cycle_at;
+    real t;
+    real excess;
+    real chips;
+    real cycles;
+    real doppler_now;
+    real len = real'(sat.code.size());
+    real periods;
+    // The band-limit filter delays the satellites by half its length
+    cycle_at = real'(block * BlockSamples - segment.base + segment.first_cycle);
+    if (sig.band_limit) cycle_at -= 15.0;
+    t = cycle_at / SampleRate;
+    excess = sat.doppler * t + 0.5 * sat.doppler_rate * t * t;
+    chips = sat.code_phase + ChipRate * (t + excess / CarrierL1);
+    periods = $floor(chips / len);
+    chips = chips - len * periods;
+    init_chip = longint'($floor(chips));
+    init_frac = longint'($floor((chips - $floor(chips)) * 4294967296.0));
+    if (init_chip >= longint'(len)) init_chip = 0;
+    init_sec = sat.sec.size() > 0 ? longint'(periods) % sat.sec.size() : 0;
+    if (init_sec < 0) init_sec += sat.sec.size();
+    cycles = sat.carr_phase + excess;
+    init_carr = longint'($floor((cycles - $floor(cycles)) * 4294967296.0)) & 64'hFFFF_FFFF;
+    doppler_now = sat.doppler + sat.doppler_rate * t;
+    code_rate = longint
+        '($floor(4294967296.0 * ChipRate * (1.0 + doppler_now / CarrierL1) / SampleRate + 0.5));
+    carr_freq = longint'($floor(doppler_now / SampleRate * 281474976710656.0 + 0.5));
+    carr_rate = longint
+        '($floor(sat.doppler_rate * 256.0 / SampleRate / SampleRate * 281474976710656.0 + 0.5));
+  endfunction
+
+  // Enable with the admission outcome the model expects
+  task enable_channel(sx_tb_chan ch);
+    admit_e expect_status = admission.enable_chan(ch.abs, ch.mirror.cfg, ch.mirror.ctl);
+    bit [31:0] state;
+    bus[ch.client].wr(AddrChEnable, 32'(ch.rel),
+                      expect_status == AdmitAccepted ? RespOkay : RespSlverr, $sformatf(
+                      "enable of %s", ch.name));
+    bus[ch.client].rd_expect(AddrAdmitStatus, 32'(expect_status), "ADMIT_STATUS");
+    if (expect_status != AdmitAccepted) return;
+    ch.gen   = admission.gen[ch.abs];
+    ch.phase = admission.phase[ch.abs];
+    ch.mirror.enabled(ch.gen);
+    ch.enabled = 1'b1;
+    ch.enable_block = fe.block_now();
+    sx_tb_log::check(
+        "bench start margin", ch.start_block >= ch.enable_block + 2, $sformatf(
+        "%s enabled in block %0d, start block %0d", ch.name, ch.enable_block, ch.start_block));
+    bus[ch.client].rd(page_addr(ch.rel, PageState), state);
+    sx_tb_log::check("channel state",
+                     state[0] == 1'b1 && state[1] == 1'b0 &&
+                     state[5:2] == ch.gen && (!ch.decim || state[7:6] == 2'(ch.phase)),
+                     $sformatf(
+                     "%s STATE 0x%02h, expected enabled, gen %0d, phase %0d",
+                     ch.name,
+                     state[7:0],
+                     ch.gen,
+                     ch.phase
+                     ));
+  endtask
+
+  // Plans, programs and enables the channels of specs in order; satellites
+  // must already be planned
+  task bring_up(int clients[], int rels[], output sx_tb_chan out[$]);
+    int load[2][4] = admission.phase_count;
+    out.delete();
+    foreach (specs[k]) begin
+      sx_tb_chan ch;
+      int phase = 0;
+      // Least loaded phase of the client, lowest on a tie, as the enable will pick it
+      if (specs[k].decim) begin
+        for (int p = 1; p < 4; p++) if (load[clients[k]][p] < load[clients[k]][phase]) phase = p;
+        load[clients[k]][phase]++;
+      end
+      program_channel(clients[k], rels[k], specs[k], sats[k], ch, 5, phase);
+      out.push_back(ch);
+    end
+    foreach (out[k]) enable_channel(out[k]);
+    sx_tb_log::info($sformatf("%0d channels enabled, block %0d", out.size(), fe.block_now()));
+  endtask
+
+  function void add_spec(sx_tb_chan_spec spec);
+    specs.push_back(spec);
+    sats.push_back(plan_satellite(spec));
+  endfunction
+
+  task stop_core_clock(longint fe_cycles);
+    ctl.core_run = 1'b0;
+    repeat (fe_cycles) @(posedge ctl.fe_clk);
+    ctl.core_run = 1'b1;
+  endtask
+
+  task wait_blocks(int blocks);
+    longint target = fe.block_now() + blocks;
+    while (fe.block_now() < target) @(posedge ctl.fe_clk);
+  endtask
+
+  // Interrupt cause as seen in IRQ_STATUS and on irq_o, then cleared
+  task check_irq_cause(int client, int cause, string what);
+    bit [31:0] status;
+    bit [31:0] enable;
+    bus[client].rd(AddrIrqStatus, status);
+    bus[client].rd(AddrIrqEnable, enable);
+    sx_tb_log::check(
+        "interrupt cause", status[cause] == 1'b1, $sformatf(
+        "client %0d IRQ_STATUS 0x%02h without cause %0d (%s)", client, status, cause, what));
+    if (enable[cause]) begin
+      sx_tb_log::check("interrupt line", ctl.irq[client] == 1'b1, $sformatf(
+                       "client %0d irq_o low with cause %0d enabled and set", client, cause));
+    end
+    bus[client].wr(AddrIrqStatus, 32'h1 << cause);
+  endtask
+
+  // Waits for the restart event and fixes the index base of the segment after it
+  task resolve_restart(sx_tb_event_expect expected);
+    int seen = 0;
+    longint index = -1;
+    repeat (200) begin
+      repeat (500) @(posedge ctl.clk);
+      poll(0);
+      foreach (ring[0].records[k]) begin
+        if (ring[0].records[k].kind() == RecEvent &&
+            ring[0].records[k].event_kind() == EvtFeRestart) begin
+          index = ring[0].records[k].event_index();
+        end
+      end
+      if (index >= 0) break;
+    end
+    sx_tb_log::check("restart event", index >= 0, "no front-end restart event arrived");
+    if (index < 0) return;
+    sx_tb_log::check(
+        "restart index", index >= expected.index_lo && index <= expected.index_hi, $sformatf(
+        "restart at sample %0d, expected %0d to %0d", index, expected.index_lo, expected.index_hi));
+    foreach (fe.segments[k]) begin
+      if (!fe.segments[k].resolved) begin
+        fe.segments[k].base = index;
+        fe.segments[k].resolved = 1'b1;
+      end
+    end
+    void_blocks.push_back(index / BlockSamples);
+  endtask
+
+  // Model input from what the bench presented
+  function void feed_samples();
+    for (int k = first_segment; k < fe.segments.size(); k++) begin
+      sx_tb_segment segment = fe.segments[k];
+      longint length = segment.length >= 0 ? segment.length : fe.cycle - segment.first_cycle;
+      if (!segment.resolved) begin
+        sx_tb_log::error($sformatf("segment %0d has no sample index", k));
+        continue;
+      end
+      for (longint j = 0; j < length; j++) begin
+        longint at = segment.first_cycle + j;
+        if (fe.valid_at[at]) samples.set(segment.base + j, sig.sample(at));
+        else samples.set_missing(segment.base + j, 1);
+      end
+    end
+    foreach (lost_first[k]) samples.set_missing(lost_first[k], lost_count[k]);
+    foreach (void_blocks[k]) samples.mark_void(void_blocks[k]);
+  endfunction
+
+  // Boundary sample of a visit in the plain case: no init, span or slew
+  function int boundary_of(nco_t prior, ctl_t ctl_words, cfg_t cfg, longint block);
+    longint m = cfg.decim ? 4 : 1;
+    longint b0 = cfg.decim ? block - 3 : block;
+    longint cs = longint'(ctl_words.code_rate) * m;
+    longint dlen = longint'(cfg.dump_len_m1) + 1;
+    longint c0 = longint'(prior.code_chip);
+    longint f0 = longint'(prior.code_frac);
+    if (b0 != longint'(prior.next_block) || ctl_words.slew_cmd != prior.slew_applied) return -1;
+    for (int n = 1; n <= BlockSamples; n++) begin
+      longint here = (c0 + ((f0 + n * cs) >> 32)) / dlen;
+      longint previous = (c0 + ((f0 + (n - 1) * cs) >> 32)) / dlen;
+      if (here > previous) return n;
+    end
+    return 0;
+  endfunction
+
+  // Runs the model over every round block up to last_block
+  function void predict(longint must_block, longint last_block);
+    foreach (chans[i]) begin
+      sx_tb_chan ch = chans[i];
+      sx_ref_channel model = new(ch.abs, 1'(ch.client));
+      int live = 0;
+      ch.clear_prediction();
+      if (!ch.enabled) continue;
+      model.code_words_owned = code_words(ch.client);
+      foreach (ch.setup_offset[k])
+      void'(model.write_reg(page_word(ch.setup_offset[k]), ch.setup_data[k]));
+      model.enabled(ch.gen);
+      for (longint b = ch.enable_block + 1; b <= last_block; b++) begin
+        sx_ref_result res;
+        nco_t prior;
+        bit was_first;
+        int boundary;
+        while (live < ch.live_block.size() && ch.live_block[live] <= b) begin
+          void'(model.write_reg(page_word(ch.live_offset[live]), ch.live_data[live]));
+          live++;
+        end
+        if (!samples.readable(b)) continue;
+        if (ch.decim && int'(b % 4) != ch.phase) continue;
+        prior = model.nco;
+        was_first = model.first_visit;
+        boundary = was_first ? -1 : boundary_of(prior, model.ctl, model.cfg, b);
+        res = model.run(engine, b);
+        foreach (res.dumps[k]) begin
+          longint last = -1;
+          if (k == res.dumps.size() - 1 && res.mode == VisitCompute && boundary > 0) begin
+            last = ch.decim ? 4 * (64 * (b - 3) + boundary - 1) + 3 :
+                BlockSamples * b + boundary - 1;
+            if (boundary == 1) ch.boundary_first++;
+            if (boundary == BlockSamples) ch.boundary_last++;
+          end
+          ch.expected.push_back(res.dumps[k]);
+          ch.expected_block.push_back(b);
+          ch.expected_last.push_back(last);
+        end
+        if (b <= must_block) ch.must_count = ch.expected.size();
+      end
+    end
+  endfunction
+
+  function sx_tb_chan find_chan(int client, int rel);
+    foreach (chans[k]) if (chans[k].client == client && chans[k].rel == rel) return chans[k];
+    return null;
+  endfunction
+
+  // Every record of both rings against the model and the invariants
+  function void compare();
+    sx_tb_record client_events[2][$];
+    sx_tb_record ticks[2][$];
+    foreach (chans[k]) chans[k].observed.delete();
+    for (int c = 0; c < 2; c++) begin
+      foreach (ring[c].records[k]) begin
+        sx_tb_record rec = ring[c].records[k];
+        case (rec.kind())
+          RecRawDump: begin
+            sx_tb_chan ch = find_chan(c, rec.chan());
+            if (ch == null) begin
+              sx_tb_log::error($sformatf(
+                               "client %0d raw dump of unknown channel: %s", c, rec.describe()));
+            end else begin
+              ch.observed.push_back(rec);
+            end
+          end
+          RecEvent: client_events[c].push_back(rec);
+          RecTick: ticks[c].push_back(rec);
+          RecTracking: tracking_records++;
+          default: begin
+            sx_tb_log::error($sformatf("client %0d unexpected record: %s", c, rec.describe()));
+          end
+        endcase
+      end
+    end
+
+    foreach (chans[k]) compare_chan(chans[k]);
+    foreach (chans[k]) if (!drop_tolerant[chans[k].client]) sx_tb_epoch_check::check(chans[k]);
+    for (int c = 0; c < 2; c++) sx_tb_tick_check::check(c, ticks[c]);
+    compare_events(client_events);
+  endfunction
+
+  function void compare_chan(sx_tb_chan ch);
+    int observed = ch.observed.size();
+    int next = 0;
+    int windows = 0;
+    ch.matched.delete();
+    ch.skipped = 0;
+
+    // Where a ring drops records, each record is looked up further on in the
+    // model's list, and the gap flag is checked by check_gap_flags
+    for (int k = 0; k < observed; k++) begin
+      sx_tb_record rec = ch.observed[k];
+      bit [RecordW-1:0] got = rec.data;
+      bit [RecordW-1:0] want;
+      int at = next;
+      bit ok;
+      if (drop_tolerant[ch.client]) begin
+        got[4] = 1'b0;
+        while (at < ch.expected.size() && got != ch.expected[at].raw_record(
+            1'b0, 1'b0, chan_t'(ch.rel)
+        ))
+        at++;
+        if (at == ch.expected.size()) at = next;
+        if (at > next) begin
+          windows++;
+          ch.skipped += at - next;
+        end
+      end
+      if (at >= ch.expected.size()) begin
+        sx_tb_log::check("dump count", 1'b0, $sformatf(
+                         "%s: dump %0d beyond the %0d predicted", ch.name, k, ch.expected.size()));
+        break;
+      end
+      want = ch.expected[at].raw_record(1'b0, 1'b0, chan_t'(ch.rel));
+      ok   = got == want;
+      sx_tb_log::check("raw dump", ok, $sformatf(
+                       "%s dump %0d (round %0d)\n    got  %s\n    want %s",
+                       ch.name,
+                       k,
+                       ch.expected_block[at],
+                       rec.describe(),
+                       describe_raw(
+                           want
+                       )
+                       ));
+      if (!ok && sx_tb_log::errors < 6) begin
+        $display("    model: %s", ch.expected[at].sprint());
+        for (int j = 0; j < NumCorr; j++) begin
+          $display("    corr %0d got %0d,%0d want %0d,%0d", j, $signed(rec.data[32+48*j+:24]),
+                   $signed(rec.data[56+48*j+:24]), $signed(want[32+48*j+:24]),
+                   $signed(want[56+48*j+:24]));
+        end
+      end
+      ch.matched.push_back(at);
+      next = at + 1;
+      dumps_compared++;
+      if (!ch.expected[at].d.invalid) dumps_valid++;
+      if (ch.expected[at].d.span) dumps_span++;
+      if (check_latency && ch.expected_last[at] >= 0 && !ch.expected[at].d.invalid) begin
+        longint cycle = fe.cycle_of(ch.expected_last[at]);
+        longint latency;
+        longint limit = ch.decim ? 17920 : 7168;
+        if (cycle < 0) continue;
+        latency = rec.landed_cycle - fe.core_cycle_at[cycle];
+        sx_tb_log::check("dump latency", latency <= limit, $sformatf(
+                         "%s dump %0d landed %0d cycles after its last sample (limit %0d)",
+                         ch.name,
+                         k,
+                         latency,
+                         limit
+                         ));
+        latency_checked++;
+        if (latency > latency_max[ch.decim]) latency_max[ch.decim] = latency;
+      end
+    end
+
+    sx_tb_log::check("dump count", next >= ch.must_count && next <= ch.expected.size(), $sformatf(
+                     "%s: %0d dumps reach model position %0d, expected %0d to %0d",
+                     ch.name,
+                     observed,
+                     next,
+                     ch.must_count,
+                     ch.expected.size()
+                     ));
+    sx_tb_log::check("one drop window", windows <= 1, $sformatf(
+                     "%s: records missing in %0d places", ch.name, windows));
+  endfunction
+
+  // A client's first record after the drops has the gap flag and no other does
+  function void check_gap_flags(int client, longint first_after);
+    foreach (ring[client].records[k]) begin
+      sx_tb_record rec = ring[client].records[k];
+      bit want = rec.seq == first_after;
+      sx_tb_log::check(
+          "gap flag", rec.gap() == want, $sformatf(
+          "client %0d record %0d gap flag %0d: %s", client, rec.seq, rec.gap(), rec.describe()));
+    end
+  endfunction
+
+  function string describe_raw(bit [RecordW-1:0] data);
+    sx_tb_record rec = new();
+    rec.data = data;
+    return rec.describe();
+  endfunction
+
+  function void compare_events(sx_tb_record got[2][$]);
+    for (int c = 0; c < 2; c++) begin
+      sx_tb_log::check(
+          "event count", got[c].size() == events.size(), $sformatf(
+          "client %0d received %0d events, expected %0d", c, got[c].size(), events.size()));
+      for (int k = 0; k < got[c].size() && k < events.size(); k++) begin
+        sx_tb_record rec = got[c][k];
+        sx_tb_event_expect want = events[k];
+        longint index = rec.event_index();
+        longint count = rec.event_count();
+        bit ok = rec.event_kind() == want.kind && index >= want.index_lo && index <= want.index_hi;
+        if (want.count >= 0) ok &= count == want.count;
+        if (want.end_lo >= 0) ok &= index + count >= want.end_lo && index + count <= want.end_hi;
+        ok &= rec.data[RecordW-1:104] == '0 && rec.data[31:12] == '0 && rec.data[7:5] == '0;
+        ok &= !rec.gap();
+        if (c == 0) begin
+          sx_tb_log::info($sformatf("event %0d: %s", k, rec.describe()));
+        end
+        sx_tb_log::check("event record", ok, $sformatf(
+                         "client %0d event %0d: %s; expected kind %0d index %0d..%0d",
+                         c,
+                         k,
+                         rec.describe(),
+                         want.kind,
+                         want.index_lo,
+                         want.index_hi
+                         ));
+        events_compared++;
+      end
+    end
+    for (int k = 0; k < got[0].size() && k < got[1].size(); k++) begin
+      sx_tb_log::check("event on both clients", got[0][k].data == got[1][k].data, $sformatf(
+                       "event %0d differs: %s / %s", k, got[0][k].describe(), got[1][k].describe()
+                       ));
+    end
+  endfunction
+
+  // Lets every dump of the rounds so far land, then compares
+  task finish(int settle_blocks = 7);
+    longint must_block = fe.block_now() - 1;
+    longint last_block;
+    sx_tb_log::info($sformatf("settling from block %0d", must_block + 1));
+    wait_blocks(settle_blocks);
+    stop_readers();
+    poll(0);
+    poll(1);
+    last_block = fe.block_now() - 1;
+    feed_samples();
+    predict(must_block, last_block);
+    compare();
+    $display("  compared %0d dumps (%0d valid, %0d span), %0d events, latency checks %0d",
+             dumps_compared, dumps_valid, dumps_span, events_compared, latency_checked);
+    $display("  worst dump latency: full rate %0d cycles, decimated %0d cycles", latency_max[0],
+             latency_max[1]);
+    if (tracking_records > 0) $display("  %0d tracking records ignored", tracking_records);
+    if (sx_tb_tick_check::records == 0) begin
+      $display("  tick invariant: no tick records arrived, the check ran on none (vacuous)");
+    end
+  endtask
+
+  // Gap expectations
+  function void expect_gap_exact(longint index, longint count);
+    sx_tb_event_expect want = new();
+    want.kind = EvtGap;
+    want.index_lo = index;
+    want.index_hi = index;
+    want.count = count;
+    want.end_lo = -1;
+    events.push_back(want);
+  endfunction
+
+  function void expect_gap_between(longint first_lo, longint first_hi, longint end_lo,
+                                   longint end_hi);
+    sx_tb_event_expect want = new();
+    want.kind = EvtGap;
+    want.index_lo = first_lo;
+    want.index_hi = first_hi;
+    want.count = -1;
+    want.end_lo = end_lo;
+    want.end_hi = end_hi;
+    events.push_back(want);
+    lost_first.push_back(first_lo);
+    lost_count.push_back(end_hi - first_lo);
+  endfunction
+
+  function sx_tb_event_expect expect_restart(longint index_lo, longint index_hi);
+    sx_tb_event_expect want = new();
+    want.kind = EvtFeRestart;
+    want.index_lo = index_lo;
+    want.index_hi = index_hi;
+    want.count = -1;
+    want.end_lo = -1;
+    events.push_back(want);
+    return want;
+  endfunction
+endclass

@@ -1,0 +1,17 @@
+// Top-level testbench classes
+package sx_tb_pkg;
+  import sx_pkg::*;
+  import sx_ref_pkg::*;
+  import sx_signal_pkg::*;
+
+  `include "sx_tb_regs.svh"
+  `include "sx_tb_log.svh"
+  `include "sx_tb_axil.svh"
+  `include "sx_tb_mem.svh"
+  `include "sx_tb_fe.svh"
+  `include "sx_tb_ring.svh"
+  `include "sx_tb_chan.svh"
+  `include "sx_tb_check.svh"
+  `include "sx_tb_env.svh"
+  `include "sx_tb_tests.svh"
+endpackage

@@ -24,6 +24,8 @@ NCO state          engine writeback only    ``nco_t``: phases, frequency,
 masks (flops)      scheduler                enabled, owner, decimated, phase,
                                             draining, in engine, first visit
 generation (flops) scheduler                four bits per channel
+phase counts       scheduler                enabled decimated channels per
+(flops)                                     client and phase, held charge
 =================  =======================  ==================================
 
 A write to FREQ_HI increments the channel's carrier command number and a
@@ -71,7 +73,7 @@ engine's hand-over). An enable of channel ``c`` is checked in this order and
 the first failing rule gives the status:
 
 1. partition not locked: not locked;
-2. channel enabled or draining: busy;
+2. channel enabled or draining, or the owner's phases being rebalanced: busy;
 3. configuration outside the limits of :doc:`engine` (checked on the stored
    configuration): refused;
 4. owner's cost plus the channel's cost above the owner's quota: over quota;
@@ -86,7 +88,9 @@ A disable clears the enable bit at once, so no new visit is issued, and
 returns accepted (or busy when the channel is not enabled). The channel stays
 draining until its visit in the engine has written back. A visit issued
 before the disable still goes to the engine with the old generation. The cost
-is released when the disable is accepted.
+of a full-rate channel is released when the disable is accepted. The quarter
+unit of a decimated channel stays charged until the owner's phases have been
+rebalanced, as described below.
 
 The limit check reads the stored configuration once and then tests that
 ``D`` divides ``L`` with a restoring divider, one quotient bit per cycle, so an
@@ -95,7 +99,81 @@ the cycle the command executes. An enable that meets the writeback of its
 channel's last visit can therefore see the channel either way.
 
 The STATE register shows the decimation phase of a decimated channel and zero
-for a full-rate one.
+for a full-rate one. After a move it shows the new phase.
+
+Phase rebalancing
+-----------------
+
+Enables keep each client's four phase counts within one of each other, but a
+disable can leave them two apart. Left alone, a client could empty three
+phases by disables and spend the freed units on full-rate channels, and the
+rounds of the fourth phase would then exceed the engine's block time. For
+example, a client with 11 decimated channels in every phase that disables the
+33 of phases 0 to 2 and enables 8 full-rate channels would give phase 3
+rounds 7 visits more than admission allowed for (102 instead of 95 at 94
+units).
+
+So every accepted disable of a decimated channel starts a rebalance of its
+owner, and each client has its own rebalancer (``sx_sched_balance``) that
+works only on that client's counts and channels. It runs these steps, one per
+cycle:
+
+1. *Plan.* Find the fullest and the emptiest phase of the client (the lowest
+   phase number on a tie). If they differ by less than two, release the held
+   charge and stop.
+2. *Pick.* Priority encoders over groups of eight channels find, in each
+   group, the lowest enabled decimated channel of the client in the fullest
+   phase.
+3. *Select.* A second encoder picks the lowest group.
+4. *Move.* The chosen channel's phase becomes the emptiest phase, the two
+   counts are updated, and we go back to step 1.
+
+While a client's rebalance runs, its enables return busy and its disables
+wait in the executor. Every disable therefore starts from phases within one
+and needs at most one move. The Plan step runs in the cycle in which the
+disable's response is valid. A disable that needs no move releases its unit
+in that cycle. With a move, the rebalance also takes the four cycles after
+it, and an enable of the same client that starts executing in any of these
+five cycles returns busy. The other client's commands go ahead. Because held
+units still count against the owner's quota and the 376 total, no enable can
+spend them while the phases are apart.
+
+With the phases within one and at most 376 quarter units charged, each client
+adds at most ``ceil(D/4)`` decimated visits to a round, where ``D`` is its
+number of decimated channels, so a round never has more than 95 visits. An
+assertion counts the visits of every round against 95.
+
+Moves and the engine
+--------------------
+
+A move takes effect in the phase mask at once. A round that had already
+started keeps the channel as a member, so the channel finishes the group it
+was in. From then on it is visited only in rounds of its new phase.
+
+The engine visits a decimated channel only in whole groups ``b1-3 .. b1``
+that end on its phase, so no visit can cover the blocks between the last
+group of the old phase and the first group of the new one. A move from phase
+``p`` to phase ``q`` therefore costs the channel ``d = (q - p) mod 4`` blocks
+(1 to 3). Say the last old-phase visit was for block ``b``, which leaves
+``nb = b + 1``. The new phase's round of block ``b + d`` (if it starts after
+the move) covers ``b + d - 3 .. b + d``, which begins before ``nb``, so that
+visit is a no-op. The round of block ``b + d + 4`` covers ``b + d + 1 ..
+b + d + 4``, so the engine first advances the channel across the ``d``
+blocks ``b + 1 .. b + d`` as a span. The epoch in progress is dumped with the
+invalid and span flags, and the epoch after the span is invalid unless the
+span ended on its boundary. No sample is correlated twice and no epoch is
+shortened without a flag, but the samples of those ``d`` blocks enter no
+epoch. Apart from an ingest gap, a move is the only case in which samples of
+an enabled channel enter no epoch. For a channel still waiting for its start
+block, the move only changes which group its first visit is, as at enable.
+
+An exact hand-over would need a visit of ``d`` blocks, ``nb .. nb + d - 1``,
+which the engine does not have, because a decimated visit always covers four.
+
+For example, a channel moved from phase 3 to phase 0 after its visit for
+block 103 skips block 104. The round of block 104 (if it starts after the
+move) is a no-op for it, and its visit for block 108 first spans block 104 and
+then correlates blocks 105 to 108.
 
 Command port
 ------------
@@ -114,7 +192,8 @@ visit uses the new ones.
 
 Each source has a one-command holding register, and one executor runs the
 commands one at a time. A register write or a disable occupies the executor
-for two cycles, a register read for three and an enable for about 20. A command never
+for two cycles, a register read for three and an enable for about 20. A
+disable that meets its client's rebalance waits for it, at most five cycles. A command never
 overtakes an older command to the same channel from another source, and
 commands that arrive in the same cycle are taken host first, then loop, then
 search. Visit context reads have priority on the configuration and control

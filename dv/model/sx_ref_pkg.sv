@@ -793,6 +793,12 @@ package sx_ref_pkg;
   endclass
 
   // Admission rules of the scheduler
+  typedef struct {
+    int chan;
+    int from;
+    int to;
+  } sx_ref_move_t;
+
   class sx_ref_admission;
     part_t part;
     int cost[2];
@@ -880,6 +886,54 @@ package sx_ref_pkg;
 
     function void drained(int chan);
       draining[chan] = 1'b0;
+    endfunction
+
+    // Phase rebalancing after a disable of the client. While the fullest
+    // phase holds two or more channels over the emptiest, the lowest enabled
+    // decimated channel of the fullest phase moves to the emptiest phase (the
+    // lowest phase number wins each tie). Returns the moves in order.
+    function bit balanced(bit client);
+      int high;
+      int low;
+      high = phase_count[client][0];
+      low  = phase_count[client][0];
+      for (int p = 1; p < 4; p++) begin
+        if (phase_count[client][p] > high) high = phase_count[client][p];
+        if (phase_count[client][p] < low) low = phase_count[client][p];
+      end
+      return high - low < 2;
+    endfunction
+
+    function void rebalance(bit client, ref sx_ref_move_t moves[$]);
+      int fullest;
+      int emptiest;
+      sx_ref_move_t m;
+      moves.delete();
+      while (!balanced(
+          client
+      )) begin
+        fullest  = 0;
+        emptiest = 0;
+        for (int p = 1; p < 4; p++) begin
+          if (phase_count[client][p] > phase_count[client][fullest]) fullest = p;
+          if (phase_count[client][p] < phase_count[client][emptiest]) emptiest = p;
+        end
+        m.chan = -1;
+        for (int c = NumChannels - 1; c >= 0; c--) begin
+          if (enabled[c] && decim[c] && owner(c) == client && phase[c] == fullest) m.chan = c;
+        end
+        if (m.chan < 0) begin
+          $error("rebalance: phase %0d of client %0d counts %0d but holds no channel", fullest,
+                 client, phase_count[client][fullest]);
+          return;
+        end
+        m.from = fullest;
+        m.to = emptiest;
+        phase[m.chan] = emptiest;
+        phase_count[client][fullest]--;
+        phase_count[client][emptiest]++;
+        moves.push_back(m);
+      end
     endfunction
   endclass
 

@@ -1,5 +1,6 @@
 rtl/sched/sx_sched_pkg.sv
 rtl/sched/sx_sched_ctx.sv
 rtl/sched/sx_sched_round.sv
+rtl/sched/sx_sched_balance.sv
 rtl/sched/sx_sched_cmd.sv
 rtl/sched/sx_sched.sv

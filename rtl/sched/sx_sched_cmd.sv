@@ -3,6 +3,7 @@
 // passes an older one to the same channel. One executor runs each command to
 // its response: register reads and writes, state reads, disables, and enables
 // with their limit check, divisibility test and admission against the quotas.
+// A decimated disable also starts its client's phase rebalancer.
 
 `include "sx_assert.svh"
 
@@ -127,6 +128,20 @@ module sx_sched_cmd
   logic enable_commit;
   logic disable_commit;
   quarter_t release_charge;
+  phase_count_t [NumClients-1:0][NumPhases-1:0] phase_count_d;
+  quarter_t [NumClients-1:0] cost_d;
+  logic [SumW-1:0] total_d;
+
+  // Rebalancing
+  quarter_t [NumClients-1:0] held_q;
+  quarter_t [NumClients-1:0] held_d;
+  logic [NumClients-1:0] balance_start;
+  logic [NumClients-1:0] balancing;
+  logic [NumClients-1:0] balance_release;
+  logic [NumClients-1:0] move;
+  chan_t [NumClients-1:0] move_chan;
+  phase_t [NumClients-1:0] move_from;
+  phase_t [NumClients-1:0] move_to;
 
   // Response register
   logic [NumSources-1:0] rsp_valid_q;
@@ -294,12 +309,16 @@ module sx_sched_cmd
               end
             end
 
+            // A disable waits out its client's rebalancing, so the moves
+            // are planned from counts that no command changes under them.
             OpDisable: begin
-              respond = 1'b1;
-              if (!chan_enabled) begin
-                status = AdmitBusy;
-              end else begin
-                disable_commit = 1'b1;
+              if (!balancing[owner]) begin
+                respond = 1'b1;
+                if (!chan_enabled) begin
+                  status = AdmitBusy;
+                end else begin
+                  disable_commit = 1'b1;
+                end
               end
             end
 
@@ -307,7 +326,7 @@ module sx_sched_cmd
               if (!locked_i) begin
                 respond = 1'b1;
                 status  = AdmitNotLocked;
-              end else if (chan_busy) begin
+              end else if (chan_busy || balancing[owner]) begin
                 respond = 1'b1;
                 status  = AdmitBusy;
               end else begin
@@ -440,7 +459,69 @@ module sx_sched_cmd
   end
 
   // Channel and budget state
+  // A decimated disable keeps its quarter unit charged in held_q until the
+  // client's phases are within one again.
   assign release_charge = charge_of(decim_q[chan]);
+
+  for (genvar k = 0; k < NumClients; k++) begin : gen_balance
+    assign balance_start[k] = disable_commit && decim_q[chan] && owner == 1'(k);
+
+    sx_sched_balance #(
+        .Client(1'(k))
+    ) u_balance (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .chan_split_i(chan_split_i),
+        .start_i     (balance_start[k]),
+        .enabled_i   (enabled_q),
+        .decim_i     (decim_q),
+        .phase_i     (phase_q),
+        .count_i     (phase_count_q[k]),
+        .active_o    (balancing[k]),
+        .release_o   (balance_release[k]),
+        .move_o      (move[k]),
+        .move_chan_o (move_chan[k]),
+        .move_from_o (move_from[k]),
+        .move_to_o   (move_to[k])
+    );
+  end
+
+  always_comb begin
+    phase_count_d = phase_count_q;
+    cost_d        = cost_q;
+    total_d       = total_q;
+    held_d        = held_q;
+
+    if (enable_commit) begin
+      cost_d[owner] = cost_d[owner] + charge;
+      total_d       = total_d + SumW'(charge);
+      if (new_decim_q) begin
+        phase_count_d[owner][best_phase_q] = phase_count_d[owner][best_phase_q] + 1'b1;
+      end
+    end
+
+    if (disable_commit) begin
+      if (decim_q[chan]) begin
+        held_d[owner] = held_d[owner] + release_charge;
+        phase_count_d[owner][phase_q[chan]] = phase_count_d[owner][phase_q[chan]] - 1'b1;
+      end else begin
+        cost_d[owner] = cost_d[owner] - release_charge;
+        total_d       = total_d - SumW'(release_charge);
+      end
+    end
+
+    for (int k = 0; k < NumClients; k++) begin
+      if (move[k]) begin
+        phase_count_d[k][move_from[k]] = phase_count_d[k][move_from[k]] - 1'b1;
+        phase_count_d[k][move_to[k]]   = phase_count_d[k][move_to[k]] + 1'b1;
+      end
+      if (balance_release[k]) begin
+        cost_d[k] = cost_d[k] - held_q[k];
+        total_d   = total_d - SumW'(held_q[k]);
+        held_d[k] = '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -451,24 +532,26 @@ module sx_sched_cmd
       cost_q        <= '0;
       total_q       <= '0;
       phase_count_q <= '0;
+      held_q        <= '0;
     end else begin
+      cost_q        <= cost_d;
+      total_q       <= total_d;
+      phase_count_q <= phase_count_d;
+      held_q        <= held_d;
       if (enable_commit) begin
         enabled_q[chan] <= 1'b1;
         decim_q[chan]   <= new_decim_q;
         gen_q[chan]     <= gen_q[chan] + 1'b1;
-        cost_q[owner]   <= cost_q[owner] + charge;
-        total_q         <= total_q + SumW'(charge);
         if (new_decim_q) begin
           phase_q[chan] <= best_phase_q;
-          phase_count_q[owner][best_phase_q] <= phase_count_q[owner][best_phase_q] + 1'b1;
         end
       end
       if (disable_commit) begin
         enabled_q[chan] <= 1'b0;
-        cost_q[owner]   <= cost_q[owner] - release_charge;
-        total_q         <= total_q - SumW'(release_charge);
-        if (decim_q[chan]) begin
-          phase_count_q[owner][phase_q[chan]] <= phase_count_q[owner][phase_q[chan]] - 1'b1;
+      end
+      for (int k = 0; k < NumClients; k++) begin
+        if (move[k]) begin
+          phase_q[move_chan[k]] <= move_to[k];
         end
       end
     end
@@ -517,6 +600,12 @@ module sx_sched_cmd
   `SX_ASSERT(EnableOfIdleChannel, enable_commit |-> !enabled_q[chan] && !in_engine_i[chan])
   `SX_ASSERT(NoCommitTogether, !(enable_commit && disable_commit))
   `SX_ASSERT(EnableWhenLocked, enable_commit |-> locked_i)
+  `SX_ASSERT(EnableNotBalancing, enable_commit |-> !balancing[owner])
+  `SX_ASSERT(DisableNotBalancing, disable_commit |-> !balancing[owner])
+  `SX_ASSERT(MovesStayInClient0, move[0] |-> {1'b0, move_chan[0]} < chan_split_i)
+  `SX_ASSERT(MovesStayInClient1, move[1] |-> {1'b0, move_chan[1]} >= chan_split_i)
+  `SX_ASSERT(HeldOnlyWhileBalancing0, held_q[0] != '0 |-> balancing[0])
+  `SX_ASSERT(HeldOnlyWhileBalancing1, held_q[1] != '0 |-> balancing[1])
   `SX_ASSERT_KNOWN(ReadyKnown, cmd_ready_o)
   `SX_ASSERT_KNOWN(ResponseKnown, rsp_valid_o)
 

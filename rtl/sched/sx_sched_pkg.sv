@@ -31,6 +31,7 @@ package sx_sched_pkg;
   localparam int unsigned NumPhases = 4;
   localparam int unsigned PhaseCountW = ChanW + 1;
   localparam int unsigned NumSources = 3;
+  localparam int unsigned MaxRoundVisits = 95;
 
   typedef logic [BankMaxW-1:0] bank_data_t;
   typedef logic [RegW-1:0] reg_t;

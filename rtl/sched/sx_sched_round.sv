@@ -269,7 +269,22 @@ module sx_sched_round
 `ifdef SX_ASSERTIONS_ON
   block_t next_post_q;
   block_t post_ahead;
-  logic   posted_q;
+  logic posted_q;
+  logic [ChanW:0] round_visits_q;
+
+  // Visits per round, which stay within the engine's block time while at most
+  // 376 quarter units are admitted and every client's phases are within one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_visits_q <= '0;
+    end else if (round_start) begin
+      round_visits_q <= '0;
+    end else if (commit) begin
+      round_visits_q <= round_visits_q + 1'b1;
+    end
+  end
+
+  `SX_ASSERT(RoundWithinBudget, round_visits_q <= (ChanW + 1)'(MaxRoundVisits))
 
   assign post_ahead = post_i.block - next_post_q;
 

@@ -12,6 +12,11 @@ module tb_sched;
   // engine saw a few cycles either side of a response.
   localparam int Defer = 12;
 
+  // A phase move lands a few cycles after the disable's response, and an
+  // enable of the client is busy until then
+  localparam int MoveSlack = 10;
+  localparam int BalanceBusy = 5;
+
   // Pacing run
   localparam int PaceVisit = VisitCycles;
   localparam int PacePost = BlockSamples * 14;
@@ -44,6 +49,11 @@ module tb_sched;
     cfg_t   cfg;
     ctl_t   ctl;
   } snapshot_t;
+
+  typedef struct {
+    longint   at;
+    int from;
+  } move_rec_t;
 
   typedef enum int {
     EngineOut,
@@ -115,6 +125,9 @@ module tb_sched;
   longint enable_time[NumChannels];
   longint disable_time[NumChannels];
   longint lock_time;
+  move_rec_t moves[NumChannels][$];
+  longint balance_time[2];
+  int round_max;
 
   // Command traffic
   cmd_t todo[3][$];
@@ -239,6 +252,21 @@ module tb_sched;
     return state;
   endfunction
 
+  // Whether channel c was moved out of phase p at most `slack` cycles before t
+  function automatic bit moved_from(int c, int p, longint t, longint slack);
+    foreach (moves[c][i]) begin
+      if (moves[c][i].from == p && t <= moves[c][i].at + slack) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit moved_since(int c, longint t);
+    foreach (moves[c][i]) begin
+      if (moves[c][i].at >= t) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Model reset for a new episode
   function automatic void model_reset(part_t new_part);
     adm = new();
@@ -254,6 +282,7 @@ module tb_sched;
       history[c].push_back(first);
       enable_time[c]  = -1;
       disable_time[c] = -1;
+      moves[c].delete();
       vis_time[c].delete();
       wb_time[c].delete();
       has_wb[c] = 1'b0;
@@ -270,6 +299,7 @@ module tb_sched;
     pace_accepts.delete();
     post_queue.delete();
     lock_time = Never;
+    balance_time = '{-Never, -Never};
     cur_block = -1;
     cur_chan = -1;
     visit_shown = 1'b0;
@@ -321,8 +351,11 @@ module tb_sched;
               "chan %0d: STATE gen %0d, model %0d", c, r.data[5:2], adm.gen[c]));
         check(r.data[31:8] == '0, "STATE reserved bits set");
         if (adm.enabled[c]) begin
-          check(r.data[7:6] == (adm.decim[c] ? 2'(adm.phase[c]) : 2'd0), $sformatf(
-                "chan %0d: STATE phase %0d, model %0d", c, r.data[7:6], adm.phase[c]));
+          check(
+              r.data[7:6] == (adm.decim[c] ? 2'(adm.phase[c]) : 2'd0) ||
+                    (adm.decim[c] && moved_from(
+              c, int'(r.data[7:6]), t, MoveSlack)), $sformatf(
+              "chan %0d: STATE phase %0d, model %0d", c, r.data[7:6], adm.phase[c]));
         end
         if (adm.enabled[c]) begin
           check(!r.data[1], $sformatf("chan %0d: enabled and draining", c));
@@ -381,6 +414,22 @@ module tb_sched;
           ch[c].disabled();
           disable_time[c] = t;
           count("disable");
+          if (adm.decim[c]) begin
+            sx_ref_move_t planned[$];
+            adm.rebalance(adm.owner(c), planned);
+            foreach (planned[i]) begin
+              move_rec_t m;
+              m.at   = t;
+              m.from = planned[i].from;
+              moves[planned[i].chan].push_back(m);
+              if (moves[planned[i].chan].size() > 4) void'(moves[planned[i].chan].pop_front());
+              check(planned[i].to != planned[i].from, "move within one phase");
+              count("rebalance_move");
+            end
+            check(planned.size() <= 1, $sformatf(
+                  "client %0d needed %0d moves after one disable", adm.owner(c), planned.size()));
+            if (planned.size() > 0) balance_time[adm.owner(c)] = t;
+          end
         end else begin
           count("disable_idle");
         end
@@ -396,6 +445,15 @@ module tb_sched;
           adm.draining[c] = r.status == AdmitBusy;
         end else begin
           adm.draining[c] = state == EngineIn;
+        end
+        // Busy while the client's phases are being rebalanced, which changes
+        // nothing
+        if (r.status == AdmitBusy && adm.part.locked && !adm.enabled[c] &&
+            t <= balance_time[adm.owner(
+                c
+            )] + BalanceBusy) begin
+          count("enable_busy_rebalance");
+          return;
         end
         expected = adm.enable_chan(c, ch[c].cfg, ch[c].ctl);
         check(r.status == expected, $sformatf(
@@ -428,7 +486,10 @@ module tb_sched;
   function automatic void check_round(longint b);
     for (int c = 0; c < NumChannels; c++) begin
       if (adm.enabled[c] && enable_time[c] >= 0 && enable_time[c] < post_time[b] - 2 &&
-          (!adm.decim[c] || adm.phase[c] == int'(b % 4))) begin
+          (!adm.decim[c] || (adm.phase[c] == int'(b % 4) &&
+                             !moved_since(
+              c, post_time[b] - MoveSlack
+          )))) begin
         check(visited.exists(b) && visited[b].exists(c), $sformatf(
               "chan %0d missing from the round of block %0d", c, b));
       end
@@ -476,8 +537,9 @@ module tb_sched;
     if (v.init) count("visit_init");
     ch[c].first_visit = 1'b0;
     if (adm.decim[c]) begin
-      check(int'(b % 4) == adm.phase[c], $sformatf(
-            "chan %0d: decimated visit in block %0d, phase %0d", c, b, adm.phase[c]));
+      // A round that started before a move still visits the old phase
+      check(int'(b % 4) == adm.phase[c] || moved_from(c, int'(b % 4), post_time[b], MoveSlack),
+            $sformatf("chan %0d: decimated visit in block %0d, phase %0d", c, b, adm.phase[c]));
       count("visit_decimated");
     end
     check(!v.tick && v.tick_offset == '0, "tick on a visit");
@@ -1096,6 +1158,116 @@ module tb_sched;
     pace_mode = 1'b0;
   endtask
 
+  task automatic wait_judged();
+    wait (todo[0].size() == 0 && outstanding[0].size() == 0);
+    repeat (Defer + 2) @(posedge clk);
+  endtask
+
+  function automatic void push_page(int c, bit decim);
+    push_write(0, c, RegMode, {29'b0, decim, 2'b0});
+    push_write(0, c, RegPrim, {2'b0, 14'd1022, 16'h0000});
+    push_write(0, c, RegDump, 32'd1022);
+    push_write(0, c, RegTrack, {23'b0, 1'b0, 5'd1, 3'd2});
+  endfunction
+
+  // Churn at 94 units: a client with 44 decimated channels in four phases of
+  // 11 disables the 33 of phases 0 to 2 and spends the freed quarter units on
+  // 8 full-rate channels. Unbalanced, phase 3 rounds would reach 102 visits.
+  task automatic churn_run();
+    part_t p;
+    int targets[$];
+    int high;
+    int low;
+    longint settled;
+    p = '0;
+    p.chan_split = 8'd64;
+    p.quota0 = 9'd124;
+    p.quota1 = 9'd252;
+    p.code_split = 16'd16384;
+    reset_with(p);
+    pace_mode = 1'b1;
+    present_percent = 100;
+    @(posedge clk);
+    lock_now();
+    for (int c = 0; c < NumChannels - 1; c++) begin
+      push_page(c, c < 44);
+      todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
+    end
+    wait_judged();
+    check(adm.cost[0] == 124 && adm.cost[1] == 252, $sformatf(
+          "churn load %0d + %0d", adm.cost[0], adm.cost[1]));
+    for (int ph = 0; ph < 4; ph++) begin
+      check(adm.phase_count[0][ph] == 11, $sformatf(
+            "churn: phase %0d holds %0d", ph, adm.phase_count[0][ph]));
+    end
+    for (int c = 0; c < 44; c++) begin
+      if (adm.phase[c] != 3) targets.push_back(c);
+    end
+    check(targets.size() == 33, "churn: 33 channels in phases 0 to 2");
+
+    next_block = 2000;
+    last_post_cycle = cycle;
+    posting = 1'b1;
+    repeat (2 * PacePost) @(posedge clk);
+
+    // Free 8 channels and make them full rate once they have drained
+    for (int i = 0; i < 8; i++) todo[0].push_back(make_cmd(0, OpDisable, targets[i], RegMode, '0));
+    wait_judged();
+    repeat (2 * PacePost) @(posedge clk);
+    for (int i = 0; i < 8; i++) push_page(targets[i], 1'b0);
+    wait_judged();
+
+    // The other 25 disables, each with one of the new enables right behind it
+    for (int i = 8; i < 33; i++) begin
+      todo[0].push_back(make_cmd(0, OpDisable, targets[i], RegMode, '0));
+      todo[0].push_back(make_cmd(0, OpEnable, targets[i%8], RegMode, '0));
+      todo[0].push_back(make_cmd(0, OpStateRead, targets[i], RegState, '0));
+    end
+    wait_judged();
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      for (int i = 0; i < 8; i++) begin
+        if (!adm.enabled[targets[i]]) begin
+          todo[0].push_back(make_cmd(0, OpEnable, targets[i], RegMode, '0));
+        end
+      end
+      wait_judged();
+    end
+    for (int i = 0; i < 8; i++) check(adm.enabled[targets[i]], "churn: full-rate enable lost");
+    check(adm.cost[0] == 123, $sformatf("churn: client 0 cost %0d", adm.cost[0]));
+    high = 0;
+    low  = NumChannels;
+    for (int ph = 0; ph < 4; ph++) begin
+      if (adm.phase_count[0][ph] > high) high = adm.phase_count[0][ph];
+      if (adm.phase_count[0][ph] < low) low = adm.phase_count[0][ph];
+    end
+    check(high - low <= 1 && high == 3, $sformatf("churn: phases %p", adm.phase_count[0]));
+    for (int c = 0; c < 64; c++) todo[0].push_back(make_cmd(0, OpStateRead, c, RegState, '0));
+    wait_judged();
+    settled = cycle;
+
+    repeat (8 * PacePost) @(posedge clk);
+    quiet_end();
+
+    round_max = 0;
+    foreach (pace_accepts[b]) begin
+      int expected;
+      if (pace_accepts[b].size() > round_max) round_max = pace_accepts[b].size();
+      check(pace_accepts[b].size() <= int'(sx_sched_pkg::MaxRoundVisits), $sformatf(
+            "churn: block %0d had %0d visits", b, pace_accepts[b].size()));
+      if (post_time[b] < settled) continue;
+      expected = 0;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (adm.enabled[c] && (!adm.decim[c] || adm.phase[c] == int'(b % 4))) expected++;
+      end
+      check(pace_accepts[b].size() == expected, $sformatf(
+            "churn: block %0d had %0d visits, expected %0d", b, pace_accepts[b].size(), expected));
+      count("churn_round");
+    end
+    $display("  churn: largest round %0d visits", round_max);
+    pace_mode = 1'b0;
+    present_percent = 70;
+  endtask
+
   task automatic random_run(int episode);
     part_t p;
     // Quotas above the total are refused by the lock, but they are the only
@@ -1150,6 +1322,7 @@ module tb_sched;
     #1 rst_n = 1'b0;
 
     pacing_run();
+    churn_run();
     for (int episode = 0; episode < num_episodes; episode++) begin
       random_run(episode);
     end
@@ -1187,6 +1360,9 @@ module tb_sched;
         "round_checked",
         "pace_round",
         "pace_round_95",
+        "churn_round",
+        "rebalance_move",
+        "enable_busy_rebalance",
         "first_cycle_access",
         "reset_in_traffic"
     };

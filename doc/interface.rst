@@ -106,39 +106,45 @@ later of its address and data is accepted.
 Client registers
 ^^^^^^^^^^^^^^^^
 
-=======  ==============  ======  ==========  ==========================================
-offset   name            access  reset       fields
-=======  ==============  ======  ==========  ==========================================
-0x000    ID              RO      0x53584731  constant ``SXG1``
-0x004    CLIENT          RO      0 or 1      [0] client number of this port
-0x010    PART_CHAN       RW0     64          [7:0] ``chan_split``, 0 to 128
-0x014    PART_QUOTA0     RW0     188         [8:0] client 0 quota in quarter units
-0x018    PART_QUOTA1     RW0     188         [8:0] client 1 quota in quarter units
-0x01C    PART_CODE       RW0     16384       [15:0] ``code_split`` in words, 0 to 32768
-0x020    PART_SEARCH_W   RW0     0x0101      [7:0] client 0 and [15:8] client 1 search weight
-0x024    PART_BUS_W      RW0     0x0101      [7:0] client 0 and [15:8] client 1 bus weight
-0x02C    LOCK            RW0     0           [0] locked; write 1 to lock
-0x030    ALLOC_CHAN      RO      64          [7:0] channels owned by this client
-0x034    ALLOC_QUOTA     RO      188         [8:0] quota of this client
-0x038    ALLOC_CODE      RO      16384       [15:0] code words owned by this client
-0x040    CH_ENABLE       WO      --          [6:0] channel to enable
-0x044    CH_DISABLE      WO      --          [6:0] channel to disable
-0x048    ADMIT_STATUS    RO      0           [2:0] outcome of the last enable or disable
-0x04C    COST            RO      0           [8:0] quarter units charged to this client
-0x050    ENABLED0..3     RO      0           enabled channels, bit ``c`` of word ``c/32``
-0x060    RING_BASE       RW      0           [31:6] base address, 64-byte aligned
-0x064    RING_SIZE       RW      0           [4:0] log2 of the ring size in records, 0 to 20
-0x068    RING_RDPTR      RW      0           [31:0] records read by software
-0x06C    RING_WRPTR      RO      0           [31:0] records written by hardware
-0x070    RING_CTRL       RW      0           [0] enable, [1] halted (W1C, restarts)
-0x074    RING_DROPS      RO      0           [31:0] records dropped, saturating
-0x080    IRQ_STATUS      W1C     0           [5:0] interrupt causes, below
-0x084    IRQ_ENABLE      RW      0           [5:0] same bits as IRQ_STATUS
-0x088    IRQ_THRESHOLD   RW      1           [15:0] unread records that raise the record cause
-0x090    TIME_LO         RO      0           [31:0] sample counter; a read latches TIME_HI
-0x094    TIME_HI         RO      0           [7:0] sample counter bits 39:32 at the last TIME_LO read
-0x098    BLOCK           RO      0           [31:0] sample counter bits 39:8, the block being filled
-=======  ==============  ======  ==========  ==========================================
+======  ===============  ======  ==========  ===============================================================
+offset  name             access  reset       fields
+======  ===============  ======  ==========  ===============================================================
+0x000   ID               RO      0x53584731  constant ``SXG1``
+0x004   CLIENT           RO      0 or 1      [0] client number of this port
+0x010   PART_CHAN        RW0     64          [7:0] ``chan_split``, 0 to 128
+0x014   PART_QUOTA0      RW0     188         [8:0] client 0 quota in quarter units
+0x018   PART_QUOTA1      RW0     188         [8:0] client 1 quota in quarter units
+0x01C   PART_CODE        RW0     16384       [15:0] ``code_split`` in words, 0 to 32768
+0x020   PART_SEARCH_W    RW0     0x0101      [7:0] client 0 and [15:8] client 1 search weight
+0x024   PART_BUS_W       RW0     0x0101      [7:0] client 0 and [15:8] client 1 bus weight
+0x02C   LOCK             RW0     0           [0] locked; write 1 to lock
+0x030   ALLOC_CHAN       RO      64          [7:0] channels owned by this client
+0x034   ALLOC_QUOTA      RO      188         [8:0] quota of this client
+0x038   ALLOC_CODE       RO      16384       [15:0] code words owned by this client
+0x040   CH_ENABLE        WO      --          [6:0] channel to enable
+0x044   CH_DISABLE       WO      --          [6:0] channel to disable
+0x048   ADMIT_STATUS     RO      0           [2:0] outcome of the last enable or disable
+0x04C   COST             RO      0           [8:0] quarter units charged to this client
+0x050   ENABLED0..3      RO      0           enabled channels, bit ``c`` of word ``c/32``
+0x060   RING_BASE        RW      0           [31:6] base address, 64-byte aligned
+0x064   RING_SIZE        RW      0           [4:0] log2 of the ring size in records, 0 to 20
+0x068   RING_RDPTR       RW      0           [31:0] records read by software
+0x06C   RING_WRPTR       RO      0           [31:0] records written by hardware
+0x070   RING_CTRL        RW      0           [0] enable, [1] halted (W1C, restarts)
+0x074   RING_DROPS       RO      0           [31:0] records dropped, saturating
+0x080   IRQ_STATUS       W1C     0           [5:0] interrupt causes, below
+0x084   IRQ_ENABLE       RW      0           [5:0] same bits as IRQ_STATUS
+0x088   IRQ_THRESHOLD    RW      1           [15:0] unread records that raise the record cause
+0x090   TIME_LO          RO      0           [31:0] sample counter; a read latches TIME_HI
+0x094   TIME_HI          RO      0           [7:0] sample counter bits 39:32 at the last TIME_LO read
+0x098   BLOCK            RO      0           [31:0] sample counter bits 39:8, the block being filled
+0x0A0   PART_MEM0_BASE   RW0     0           [31:6] client 0 window base
+0x0A4   PART_MEM0_LIMIT  RW0     0           [31:6] client 0 window limit, the first address past the window
+0x0A8   PART_MEM1_BASE   RW0     0           [31:6] client 1 window base
+0x0AC   PART_MEM1_LIMIT  RW0     0           [31:6] client 1 window limit
+0x0B0   ALLOC_MEM_BASE   RO      0           [31:6] window base of this client
+0x0B4   ALLOC_MEM_LIMIT  RO      0           [31:6] window limit of this client
+======  ===============  ======  ==========  ===============================================================
 
 Bits outside a client register's fields are ignored on a write and read as
 zero. A RING_SIZE write of a value above 20 gets SLVERR. A CH_ENABLE or
@@ -152,8 +158,9 @@ read zero.
 RW0 registers are writable by client 0 until the lock and read-only after it.
 Client 1 reads them but gets SLVERR on a write. The lock write succeeds only
 when ``PART_QUOTA0 + PART_QUOTA1`` is at most 376 quarter units (94 units),
-``chan_split`` is at most 128 and ``code_split`` is at most 32768. Otherwise
-it gets SLVERR and the block stays unlocked. Writing 0 to LOCK before the
+``chan_split`` is at most 128, ``code_split`` is at most 32768 and the memory
+windows pass the check under `Memory windows`_. Otherwise it gets SLVERR and
+the block stays unlocked. Writing 0 to LOCK before the
 lock is accepted and changes nothing. The partition stays locked until the
 core reset.
 
@@ -357,6 +364,9 @@ halt in the same cycle wins. RING_BASE and RING_SIZE are read when a record
 is taken, so software changes them only while the ring is disabled and its
 last burst has been answered.
 
+A ring can be enabled only inside its client's memory window, described
+below.
+
 For example, records 0 to 3 of an eight-record ring (``RING_SIZE = 3``) go
 to ``RING_BASE`` plus 0, 64, 128 and 192, and software that has read all four
 writes 4 to RING_RDPTR. With eight records unread the ring is full, so the
@@ -367,3 +377,40 @@ the weights of PART_BUS_W (0 counts as 1). While both clients have records
 waiting, client ``c`` gets ``W_c`` of every ``W_0 + W_1`` bursts. The client
 whose turn it is keeps it while it waits for its own response, and a client
 with nothing waiting passes the turn.
+
+Memory windows
+^^^^^^^^^^^^^^
+
+Each client's ring lives in a system-memory window that client 0 sets up
+before the lock. Window ``c`` holds the addresses from PART_MEMc_BASE up to,
+but not including, PART_MEMc_LIMIT. Both registers are 64-byte aligned, and
+each client reads its own window in ALLOC_MEM_BASE and ALLOC_MEM_LIMIT. Both
+windows are empty after the core reset, so no ring can be enabled until
+software has set them. Because LIMIT is a 32-bit address, the last 64 bytes
+of the address space cannot belong to a window.
+
+The lock write gets SLVERR, and the block stays unlocked, when a window is
+inverted (BASE above LIMIT) or when the two windows overlap. They overlap
+when some address lies in both, which means that neither window is empty
+and each BASE is below the other window's LIMIT. Windows that touch
+(PART_MEM0_LIMIT equal to PART_MEM1_BASE) are accepted.
+
+A ring lies inside its window when ``BASE <= RING_BASE`` and
+``RING_BASE + 64 * 2^RING_SIZE <= LIMIT``. The following writes are checked
+with the written value in place of the old one:
+
+- a RING_CTRL write with bit 0 set,
+- a RING_BASE or RING_SIZE write while RING_CTRL[0] is set.
+
+Such a write gets SLVERR and changes nothing, not even the halted bit, unless
+the partition is locked and the ring lies inside the window. Before the lock
+every enable is refused, because the windows are not fixed yet. RING_BASE and
+RING_SIZE writes to a disabled ring are not checked, and a RING_CTRL write
+with bit 0 clear is always accepted. An enabled ring is therefore always
+inside its window, and the manager never writes outside the owner's window.
+
+For example, with client 1's window set to 0x2000_0000 and 0x2100_0000, a
+1,024-record ring (64 KiB) can be enabled at RING_BASE 0x20FF_0000, where it
+ends exactly at LIMIT, but not at 0x20FF_0040. If client 1 enables its ring
+and then writes client 0's ring address to RING_BASE, it gets SLVERR and its
+ring stays where it was.

@@ -95,9 +95,26 @@ module sx_port
   client_reg_e part_reg_any;
   logic [PartDataW-1:0] part_wdata_any;
 
+  // Memory windows, upright and sharing no address
+  logic [NumClients-1:0] window_upright;
+  logic [NumClients-1:0] window_empty;
+  logic windows_meet;
+  logic windows_ok;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      window_upright[c] = part_q.mem_base[c] <= part_q.mem_limit[c];
+      window_empty[c]   = part_q.mem_base[c] == part_q.mem_limit[c];
+    end
+  end
+
+  assign windows_meet = !(|window_empty) && part_q.mem_base[0] < part_q.mem_limit[1] &&
+      part_q.mem_base[1] < part_q.mem_limit[0];
+  assign windows_ok = &window_upright && !windows_meet;
+
   // Only client 0's map ever raises a partition write
   assign part_write_any = |part_write;
-  assign part_reg_any   = part_write[0] ? part_reg[0] : part_reg[1];
+  assign part_reg_any = part_write[0] ? part_reg[0] : part_reg[1];
   assign part_wdata_any = part_write[0] ? part_wdata[0] : part_wdata[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,6 +126,8 @@ module sx_port
       part_q.part.code_split <= CodeSplitReset;
       part_q.search_weight <= {NumClients{WeightReset}};
       part_q.bus_weight <= {NumClients{WeightReset}};
+      part_q.mem_base <= '0;
+      part_q.mem_limit <= '0;
       lock_ok_q <= 1'b0;
     end else begin
       if (part_write_any) begin
@@ -117,14 +136,19 @@ module sx_port
           RegPartQuota0: part_q.part.quota0 <= part_wdata_any[QuarterW-1:0];
           RegPartQuota1: part_q.part.quota1 <= part_wdata_any[QuarterW-1:0];
           RegPartCode: part_q.part.code_split <= part_wdata_any[CodeAddrW:0];
-          RegPartSearchW: part_q.search_weight <= part_wdata_any;
-          RegPartBusW: part_q.bus_weight <= part_wdata_any;
+          RegPartSearchW: part_q.search_weight <= part_wdata_any[WeightsW-1:0];
+          RegPartBusW: part_q.bus_weight <= part_wdata_any[WeightsW-1:0];
+          RegPartMem0Base: part_q.mem_base[0] <= part_wdata_any[AxiAddrW-1:RecordBytesLog2];
+          RegPartMem0Limit: part_q.mem_limit[0] <= part_wdata_any[AxiAddrW-1:RecordBytesLog2];
+          RegPartMem1Base: part_q.mem_base[1] <= part_wdata_any[AxiAddrW-1:RecordBytesLog2];
+          RegPartMem1Limit: part_q.mem_limit[1] <= part_wdata_any[AxiAddrW-1:RecordBytesLog2];
           RegLock: part_q.part.locked <= part_wdata_any[0];
           default: ;
         endcase
       end
       lock_ok_q <= {1'b0, part_q.part.quota0} + {1'b0, part_q.part.quota1} <= MaxQuotaSum &&
-          part_q.part.chan_split <= MaxChanSplit && part_q.part.code_split <= MaxCodeSplit;
+          part_q.part.chan_split <= MaxChanSplit && part_q.part.code_split <= MaxCodeSplit &&
+          windows_ok;
     end
   end
 
@@ -395,6 +419,10 @@ module sx_port
       code_req_valid_o |-> code_owner_q == ({1'b0, code_req_addr_o} >= part_q.part.code_split))
   `SX_ASSERT(DumpChannelOwned,
              dump_valid_i |-> dump_i.client == ({1'b0, dump_i.chan} >= part_q.part.chan_split))
+  `SX_ASSERT(
+      BurstInsideWindow,
+      m_awvalid_o |-> part_q.part.locked && m_awaddr_o[AxiAddrW-1:RecordBytesLog2] >= part_q.mem_base[m_awid_o] && m_awaddr_o[AxiAddrW-1:RecordBytesLog2] < part_q.mem_limit[m_awid_o])
+  `SX_ASSERT(LockedWindowsApart, part_q.part.locked |-> windows_ok)
   `SX_ASSERT(PartitionOnlyFromClient0, !part_write[1])
   `SX_ASSERT(PartitionFixedAfterLock, part_q.part.locked |=> $stable(part_q))
 

@@ -12,38 +12,44 @@ package sx_port_pkg;
 
   // Client registers, byte offset in the first 4 KiB
   typedef enum logic [ClientRegW-1:0] {
-    RegId           = 12'h000,
-    RegClient       = 12'h004,
-    RegPartChan     = 12'h010,
-    RegPartQuota0   = 12'h014,
-    RegPartQuota1   = 12'h018,
-    RegPartCode     = 12'h01C,
-    RegPartSearchW  = 12'h020,
-    RegPartBusW     = 12'h024,
-    RegLock         = 12'h02C,
-    RegAllocChan    = 12'h030,
-    RegAllocQuota   = 12'h034,
-    RegAllocCode    = 12'h038,
-    RegChEnable     = 12'h040,
-    RegChDisable    = 12'h044,
-    RegAdmitStatus  = 12'h048,
-    RegCost         = 12'h04C,
-    RegEnabled0     = 12'h050,
-    RegEnabled1     = 12'h054,
-    RegEnabled2     = 12'h058,
-    RegEnabled3     = 12'h05C,
-    RegRingBase     = 12'h060,
-    RegRingSize     = 12'h064,
-    RegRingRdptr    = 12'h068,
-    RegRingWrptr    = 12'h06C,
-    RegRingCtrl     = 12'h070,
-    RegRingDrops    = 12'h074,
-    RegIrqStatus    = 12'h080,
-    RegIrqEnable    = 12'h084,
-    RegIrqThreshold = 12'h088,
-    RegTimeLo       = 12'h090,
-    RegTimeHi       = 12'h094,
-    RegBlock        = 12'h098
+    RegId            = 12'h000,
+    RegClient        = 12'h004,
+    RegPartChan      = 12'h010,
+    RegPartQuota0    = 12'h014,
+    RegPartQuota1    = 12'h018,
+    RegPartCode      = 12'h01C,
+    RegPartSearchW   = 12'h020,
+    RegPartBusW      = 12'h024,
+    RegLock          = 12'h02C,
+    RegAllocChan     = 12'h030,
+    RegAllocQuota    = 12'h034,
+    RegAllocCode     = 12'h038,
+    RegChEnable      = 12'h040,
+    RegChDisable     = 12'h044,
+    RegAdmitStatus   = 12'h048,
+    RegCost          = 12'h04C,
+    RegEnabled0      = 12'h050,
+    RegEnabled1      = 12'h054,
+    RegEnabled2      = 12'h058,
+    RegEnabled3      = 12'h05C,
+    RegRingBase      = 12'h060,
+    RegRingSize      = 12'h064,
+    RegRingRdptr     = 12'h068,
+    RegRingWrptr     = 12'h06C,
+    RegRingCtrl      = 12'h070,
+    RegRingDrops     = 12'h074,
+    RegIrqStatus     = 12'h080,
+    RegIrqEnable     = 12'h084,
+    RegIrqThreshold  = 12'h088,
+    RegTimeLo        = 12'h090,
+    RegTimeHi        = 12'h094,
+    RegBlock         = 12'h098,
+    RegPartMem0Base  = 12'h0A0,
+    RegPartMem0Limit = 12'h0A4,
+    RegPartMem1Base  = 12'h0A8,
+    RegPartMem1Limit = 12'h0AC,
+    RegAllocMemBase  = 12'h0B0,
+    RegAllocMemLimit = 12'h0B4
   } client_reg_e;
 
   // Channel page fields and the bits that must be zero in each word
@@ -70,7 +76,8 @@ package sx_port_pkg;
   localparam logic [CodeAddrW:0] CodeSplitReset = 16'd16384;
   localparam int unsigned WeightW = 8;
   localparam logic [WeightW-1:0] WeightReset = 8'd1;
-  localparam int unsigned PartDataW = NumClients * WeightW;
+  localparam int unsigned WeightsW = NumClients * WeightW;
+  localparam int unsigned PartDataW = LiteDataW;
 
   // Rings
   localparam int unsigned RingPtrW = 32;
@@ -78,6 +85,7 @@ package sx_port_pkg;
   localparam int unsigned MaxRingSize = 20;
   localparam int unsigned RecordBytesLog2 = 6;
   localparam int unsigned RingBaseW = AxiAddrW - RecordBytesLog2;
+  localparam int unsigned RingEndW = RingBaseW + 1;
   localparam int unsigned ThresholdW = 16;
   localparam logic [ThresholdW-1:0] ThresholdReset = 16'd1;
 
@@ -109,11 +117,14 @@ package sx_port_pkg;
 
   localparam int unsigned IrqW = 6;
 
-  // Partition and weights, written by client 0 until the lock
+  // Partition, weights and memory windows, written by client 0 until the lock.
+  // A window holds 64-byte units from base up to, not including, limit.
   typedef struct packed {
-    part_t                              part;
-    logic [NumClients-1:0][WeightW-1:0] search_weight;
-    logic [NumClients-1:0][WeightW-1:0] bus_weight;
+    part_t                                part;
+    logic [NumClients-1:0][WeightW-1:0]   search_weight;
+    logic [NumClients-1:0][WeightW-1:0]   bus_weight;
+    logic [NumClients-1:0][RingBaseW-1:0] mem_base;
+    logic [NumClients-1:0][RingBaseW-1:0] mem_limit;
   } part_cfg_t;
 
   // Software side of one ring

@@ -115,6 +115,8 @@ module sx_port_regs
   logic [CodeAddrW-1:0] code_offset_q;
   logic [NumChannels-1:0] own_mask_q;
   logic [QuarterW-1:0] own_quota_q;
+  logic [RingBaseW-1:0] own_mem_base_q;
+  logic [RingBaseW-1:0] own_mem_limit_q;
   logic [ChanW:0] chan_split_clamped;
   logic [CodeAddrW:0] code_split_clamped;
 
@@ -131,6 +133,8 @@ module sx_port_regs
       code_offset_q <= '0;
       own_mask_q    <= '0;
       own_quota_q   <= '0;
+      own_mem_base_q <= '0;
+      own_mem_limit_q <= '0;
     end else if (Client == 1'b0) begin
       owned_chan_q  <= chan_split_clamped;
       chan_offset_q <= '0;
@@ -138,6 +142,8 @@ module sx_port_regs
       code_offset_q <= '0;
       own_mask_q    <= ~({NumChannels{1'b1}} << chan_split_clamped);
       own_quota_q   <= part_i.part.quota0;
+      own_mem_base_q <= part_i.mem_base[0];
+      own_mem_limit_q <= part_i.mem_limit[0];
     end else begin
       owned_chan_q  <= AllChannels - chan_split_clamped;
       chan_offset_q <= ChanW'(chan_split_clamped);
@@ -145,6 +151,8 @@ module sx_port_regs
       code_offset_q <= CodeAddrW'(code_split_clamped);
       own_mask_q    <= {NumChannels{1'b1}} << chan_split_clamped;
       own_quota_q   <= part_i.part.quota1;
+      own_mem_base_q <= part_i.mem_base[1];
+      own_mem_limit_q <= part_i.mem_limit[1];
     end
   end
 
@@ -168,6 +176,8 @@ module sx_port_regs
   logic enable_chan_ok_q;
   logic [ChanW-1:0] enable_global_q;
   logic [ChanW:0] enabled_shift_q;
+  logic [RingBaseW-1:0] fit_base_q;
+  logic [RingEndW-1:0] fit_end_q;
 
   logic [PageW-3:0] page_word;
   logic [ChanW-1:0] rel_chan;
@@ -180,9 +190,20 @@ module sx_port_regs
   logic code_check;
   logic [CodeAddrW:0] code_end;
 
+  // Ring extent as it would stand after this access
+  logic [RingBaseW-1:0] ring_base_q;
+  logic [RingSizeW-1:0] ring_size_q;
+  logic ring_enable_q;
+  logic [RingBaseW-1:0] fit_base;
+  logic [RingSizeW-1:0] fit_size;
+
+  assign fit_base = addr_q[ClientRegW-1:0] == RegRingBase ?
+      wdata_q[AxiAddrW-1:RecordBytesLog2] : ring_base_q;
+  assign fit_size = addr_q[ClientRegW-1:0] == RegRingSize ? wdata_q[RingSizeW-1:0] : ring_size_q;
+
   assign page_word = addr_q[PageW-1:2];
-  assign rel_chan  = addr_q[PageW+:ChanW];
-  assign rel_word  = addr_q[2+:CodeAddrW];
+  assign rel_chan = addr_q[PageW+:ChanW];
+  assign rel_word = addr_q[2+:CodeAddrW];
 
   // Channel page words, reserved bits and code extents
   always_comb begin
@@ -275,6 +296,8 @@ module sx_port_regs
       enable_chan_ok_q <= 1'b0;
       enable_global_q <= '0;
       enabled_shift_q <= '0;
+      fit_base_q <= '0;
+      fit_end_q <= '0;
     end else if (state_q == LiteDecode) begin
       region_client_q <= addr_q[LiteAddrW-1:ClientRegW] == '0;
       region_chan_q <= addr_q[LiteAddrW-1:PageW+ChanW] == ChanRegionBase[LiteAddrW-1:PageW+ChanW];
@@ -296,6 +319,8 @@ module sx_port_regs
       enable_global_q <= wdata_q[ChanW-1:0] + chan_offset_q;
       enabled_shift_q <= {1'b0, chan_offset_q} +
           (ChanW + 1)'({addr_q[2+:WordSelW], {LiteWordLog2{1'b0}}});
+      fit_base_q <= fit_base;
+      fit_end_q <= {1'b0, fit_base} + (RingEndW'(1) << fit_size);
     end
   end
 
@@ -304,17 +329,16 @@ module sx_port_regs
   logic [LiteDataW-1:0] enabled_word;
   logic busy_structural;
   logic code_fits;
+  logic ring_fits;
 
   assign offset = addr_q[ClientRegW-1:0];
   assign enabled_word = LiteDataW'((enabled_i & own_mask_q) >> enabled_shift_q);
   assign busy_structural = enabled_i[global_chan_q] || draining_i[global_chan_q];
   assign code_fits = !code_check_q || code_end_q <= owned_code_q;
+  assign ring_fits = locked && fit_base_q >= own_mem_base_q && fit_end_q <= {1'b0, own_mem_limit_q};
 
   // Register file
-  logic [RingBaseW-1:0] ring_base_q;
-  logic [RingSizeW-1:0] ring_size_q;
   logic [RingPtrW-1:0] ring_rdptr_q;
-  logic ring_enable_q;
   logic [IrqW-1:0] irq_status_q, irq_status_d;
   logic [IrqW-1:0] irq_enable_q;
   logic [ThresholdW-1:0] threshold_q;
@@ -363,7 +387,8 @@ module sx_port_regs
     end else if (region_client_q) begin
       if (is_write_q) begin
         case (offset)
-          RegPartChan, RegPartQuota0, RegPartQuota1, RegPartCode, RegPartSearchW, RegPartBusW: begin
+          RegPartChan, RegPartQuota0, RegPartQuota1, RegPartCode, RegPartSearchW, RegPartBusW,
+              RegPartMem0Base, RegPartMem0Limit, RegPartMem1Base, RegPartMem1Limit: begin
             exec_error = Client != 1'b0 || locked;
             write_partition = !exec_error;
           end
@@ -378,13 +403,20 @@ module sx_port_regs
             exec_chan = enable_global_q;
             exec_word = RegMode;
           end
-          RegRingBase: write_ring_base = 1'b1;
+          RegRingBase: begin
+            exec_error = ring_enable_q && !ring_fits;
+            write_ring_base = !exec_error;
+          end
           RegRingSize: begin
-            exec_error = wdata_q[RingSizeW-1:0] > RingSizeW'(MaxRingSize);
+            exec_error = wdata_q[RingSizeW-1:0] > RingSizeW'(MaxRingSize) ||
+                (ring_enable_q && !ring_fits);
             write_ring_size = !exec_error;
           end
           RegRingRdptr: write_ring_rdptr = 1'b1;
-          RegRingCtrl: write_ring_ctrl = 1'b1;
+          RegRingCtrl: begin
+            exec_error = wdata_q[0] && !ring_fits;
+            write_ring_ctrl = !exec_error;
+          end
           RegIrqStatus: write_irq_status = 1'b1;
           RegIrqEnable: write_irq_enable = 1'b1;
           RegIrqThreshold: write_threshold = 1'b1;
@@ -400,10 +432,16 @@ module sx_port_regs
           RegPartCode: exec_rdata = LiteDataW'(part_i.part.code_split);
           RegPartSearchW: exec_rdata = LiteDataW'(part_i.search_weight);
           RegPartBusW: exec_rdata = LiteDataW'(part_i.bus_weight);
+          RegPartMem0Base: exec_rdata = {part_i.mem_base[0], {RecordBytesLog2{1'b0}}};
+          RegPartMem0Limit: exec_rdata = {part_i.mem_limit[0], {RecordBytesLog2{1'b0}}};
+          RegPartMem1Base: exec_rdata = {part_i.mem_base[1], {RecordBytesLog2{1'b0}}};
+          RegPartMem1Limit: exec_rdata = {part_i.mem_limit[1], {RecordBytesLog2{1'b0}}};
           RegLock: exec_rdata = LiteDataW'(locked);
           RegAllocChan: exec_rdata = LiteDataW'(owned_chan_q);
           RegAllocQuota: exec_rdata = LiteDataW'(own_quota_q);
           RegAllocCode: exec_rdata = LiteDataW'(owned_code_q);
+          RegAllocMemBase: exec_rdata = {own_mem_base_q, {RecordBytesLog2{1'b0}}};
+          RegAllocMemLimit: exec_rdata = {own_mem_limit_q, {RecordBytesLog2{1'b0}}};
           RegChEnable, RegChDisable: exec_rdata = '0;
           RegAdmitStatus: exec_rdata = LiteDataW'(admit_status_q);
           RegCost: exec_rdata = LiteDataW'(cost_i);
@@ -718,6 +756,9 @@ module sx_port_regs
   `SX_ASSERT(ResponseOnlyWhenWaiting, rsp_valid_i |-> state_q == LiteCmdWait)
   `SX_ASSERT(CodeResponseOnlyWhenWaiting, code_rsp_valid_i |-> state_q == LiteCodeWait)
   `SX_ASSERT(LockNeverClears, locked |=> locked)
+  `SX_ASSERT(
+      EnabledRingInsideWindow,
+      ring_enable_q |-> locked && ring_base_q >= own_mem_base_q && {1'b0, ring_base_q} + (RingEndW'(1) << ring_size_q) <= {1'b0, own_mem_limit_q})
   `SX_ASSERT_KNOWN(AwAddrKnown, s_awvalid_i ? s_awaddr_i : '0)
   `SX_ASSERT_KNOWN(WDataKnown, s_wvalid_i ? {s_wdata_i, s_wstrb_i} : '0)
   `SX_ASSERT_KNOWN(ArAddrKnown, s_arvalid_i ? s_araddr_i : '0)

@@ -47,6 +47,14 @@
 #define SX_TIME_LO 0x090u
 #define SX_TIME_HI 0x094u
 #define SX_BLOCK 0x098u
+#define SX_PART_MEM0_BASE 0x0A0u
+#define SX_PART_MEM0_LIMIT 0x0A4u
+#define SX_PART_MEM1_BASE 0x0A8u
+#define SX_PART_MEM1_LIMIT 0x0ACu
+#define SX_PART_MEM_BASE(c) (SX_PART_MEM0_BASE + 8u * (uint32_t)(c))
+#define SX_PART_MEM_LIMIT(c) (SX_PART_MEM0_LIMIT + 8u * (uint32_t)(c))
+#define SX_ALLOC_MEM_BASE 0x0B0u
+#define SX_ALLOC_MEM_LIMIT 0x0B4u
 
 /* Client register fields */
 #define SX_ID_VALUE 0x53584731u
@@ -65,6 +73,7 @@
 #define SX_ADMIT_STATUS_MASK 0x7u
 #define SX_COST_MASK 0x1FFu
 #define SX_RING_BASE_MASK 0xFFFFFFC0u
+#define SX_MEM_ADDR_MASK 0xFFFFFFC0u
 #define SX_RING_SIZE_MASK 0x1Fu
 #define SX_RING_SIZE_MAX 20u
 #define SX_RING_CTRL_ENABLE 0x1u

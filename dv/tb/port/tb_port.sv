@@ -825,6 +825,12 @@ module tb_port;
     check_reg(c, OffAllocChan, 64, "ALLOC_CHAN reset");
     check_reg(c, OffAllocQuota, 188, "ALLOC_QUOTA reset");
     check_reg(c, OffAllocCode, 16384, "ALLOC_CODE reset");
+    check_reg(c, OffPartMem0Base, 0, "PART_MEM0_BASE reset");
+    check_reg(c, OffPartMem0Limit, 0, "PART_MEM0_LIMIT reset");
+    check_reg(c, OffPartMem1Base, 0, "PART_MEM1_BASE reset");
+    check_reg(c, OffPartMem1Limit, 0, "PART_MEM1_LIMIT reset");
+    check_reg(c, OffAllocMemBase, 0, "ALLOC_MEM_BASE reset");
+    check_reg(c, OffAllocMemLimit, 0, "ALLOC_MEM_LIMIT reset");
     check_reg(c, OffChEnable, 0, "CH_ENABLE read");
     check_reg(c, OffChDisable, 0, "CH_DISABLE read");
     check_reg(c, OffAdmitStatus, 0, "ADMIT_STATUS reset");
@@ -877,6 +883,8 @@ module tb_port;
         OffAllocChan,
         OffAllocQuota,
         OffAllocCode,
+        OffAllocMemBase,
+        OffAllocMemLimit,
         OffAdmitStatus,
         OffCost,
         OffEnabled0,
@@ -897,6 +905,7 @@ module tb_port;
         20'h078,
         20'h08C,
         20'h09C,
+        20'h0B8,
         20'hFFC,
         20'h01000,
         20'h0F000,
@@ -937,9 +946,9 @@ module tb_port;
     value = $urandom;
     write_reg(c, OffRingRdptr, value, Okay, "RING_RDPTR");
     check_reg(c, OffRingRdptr, value, "RING_RDPTR");
-    write_reg(c, OffRingCtrl, 32'hFFFF_FFFD, Okay, "RING_CTRL");
-    check_reg(c, OffRingCtrl, 1, "RING_CTRL enable");
-    write_reg(c, OffRingCtrl, 32'h2, Okay, "RING_CTRL");
+    write_reg(c, OffRingCtrl, 32'hFFFF_FFFD, SlvErr, "ring enable before the lock");
+    check_reg(c, OffRingCtrl, 0, "RING_CTRL after a refused enable");
+    write_reg(c, OffRingCtrl, 32'hFFFF_FFFE, Okay, "RING_CTRL");
     check_reg(c, OffRingCtrl, 0, "RING_CTRL halted clear and enable off");
     value = $urandom;
     write_reg(c, OffIrqEnable, value, Okay, "IRQ_ENABLE");
@@ -1200,6 +1209,30 @@ module tb_port;
     check_reg(c, OffAllocChan, owned_channels(c), "ALLOC_CHAN");
     check_reg(c, OffAllocQuota, part_quota[c], "ALLOC_QUOTA");
     check_reg(c, OffAllocCode, owned_words(c), "ALLOC_CODE");
+    check_reg(c, OffPartMem0Base, win_base[0], "PART_MEM0_BASE");
+    check_reg(c, OffPartMem0Limit, win_limit[0], "PART_MEM0_LIMIT");
+    check_reg(c, OffPartMem1Base, win_base[1], "PART_MEM1_BASE");
+    check_reg(c, OffPartMem1Limit, win_limit[1], "PART_MEM1_LIMIT");
+    check_reg(c, OffAllocMemBase, win_base[c], "ALLOC_MEM_BASE");
+    check_reg(c, OffAllocMemLimit, win_limit[c], "ALLOC_MEM_LIMIT");
+  endtask
+
+  // Window registers take 64-byte aligned addresses
+  task automatic write_window(int c, logic [31:0] base, logic [31:0] limit);
+    write_reg(0, c == 0 ? OffPartMem0Base : OffPartMem1Base, base | 32'($urandom_range(0, 63)),
+              Okay, "window base");
+    write_reg(0, c == 0 ? OffPartMem0Limit : OffPartMem1Limit, limit | 32'($urandom_range(0, 63)),
+              Okay, "window limit");
+    win_base[c]  = base & 32'hFFFF_FFC0;
+    win_limit[c] = limit & 32'hFFFF_FFC0;
+  endtask
+
+  task automatic lock_refused(string what);
+    if (windows_ok()) begin
+      fail($sformatf("bench windows would lock: %s", what));
+    end
+    write_reg(0, OffLock, 1, SlvErr, what);
+    check_reg(1, OffLock, 0, "LOCK after a refused lock");
   endtask
 
   task automatic partition_and_lock(int unsigned split, int unsigned code_split,
@@ -1212,8 +1245,14 @@ module tb_port;
         OffPartCode,
         OffPartSearchW,
         OffPartBusW,
+        OffPartMem0Base,
+        OffPartMem0Limit,
+        OffPartMem1Base,
+        OffPartMem1Limit,
         OffLock
     };
+    logic [31:0] low_limit;
+    logic [31:0] high_base;
 
     // Client 1 never writes the partition
     foreach (rw0[k]) begin
@@ -1247,6 +1286,25 @@ module tb_port;
     part_quota = '{quota0, quota1};
     write_reg(0, OffPartSearchW, search_w, Okay, "PART_SEARCH_W");
     write_reg(0, OffPartBusW, bus_w, Okay, "PART_BUS_W");
+
+    // Windows that are inverted or share an address refuse the lock. Client 0
+    // ends at 0x4100_0000 and client 1 starts there, so the final pair touches.
+    low_limit = 32'h4100_0000;
+    high_base = 32'h4100_0000;
+    write_window(0, 32'h4000_0000 - 32'($urandom_range(0, 15) << 6), low_limit);
+    write_window(1, high_base, high_base - 32'h40);
+    lock_refused("lock with an inverted window");
+    write_window(1, high_base - 32'h40, 32'h4200_0000 + 32'($urandom_range(0, 15) << 6));
+    lock_refused("lock with windows sharing one record");
+    write_window(1, 32'h0, 32'hFFFF_FFC0);
+    lock_refused("lock with one window inside the other");
+    write_window(1, high_base, 32'h4200_0000 + 32'($urandom_range(0, 15) << 6));
+
+    // Ring enable waits for the lock, even for a ring inside the window
+    write_reg(0, OffRingBase, win_base[0], Okay, "ring base before the lock");
+    write_reg(0, OffRingCtrl, 1, SlvErr, "ring enable inside the window before the lock");
+    check_reg(0, OffRingCtrl, 0, "RING_CTRL after a refused enable");
+    write_reg(0, OffRingBase, 0, Okay, "RING_BASE restore");
     write_reg(0, OffLock, 0, Okay, "LOCK write of zero");
     check_reg(0, OffLock, 0, "LOCK stays clear");
     if (part.locked !== 1'b0) begin
@@ -1305,6 +1363,118 @@ module tb_port;
       repeat (2) @(negedge clk);
       expect_equal("irq_o after W1C", 64'(irq[c]), 64'(0));
       write_reg(c, OffIrqEnable, 32'h0, Okay, "IRQ_ENABLE off");
+    end
+  endtask
+
+  // Ring registers as software last set them, for the window rule
+  logic [31:0] model_base[2];
+  int unsigned model_size[2];
+  bit model_enable[2];
+
+  // One RING_BASE, RING_SIZE or RING_CTRL write, predicted from the ring rule.
+  // A directed case also states the outcome it was written for.
+  task automatic ring_access(int c, logic [19:0] addr, logic [31:0] data, int want, string what);
+    logic [31:0] base = model_base[c];
+    int unsigned size = model_size[c];
+    bit enable = model_enable[c];
+    bit ok;
+    case (addr)
+      OffRingBase: base = data & 32'hFFFF_FFC0;
+      OffRingSize: size = int'(data[4:0]);
+      default: enable = data[0];
+    endcase
+    ok = !(addr == OffRingSize && size > 20) && !(enable && !ring_inside(c, base, size));
+    if (want >= 0 && ok != bit'(want)) begin
+      fail($sformatf("bench rule disagrees with the case: %s", what));
+    end
+    write_reg(c, addr, data, ok ? Okay : SlvErr, $sformatf("ring window: %s", what));
+    if (ok) begin
+      model_base[c]   = base;
+      model_size[c]   = size;
+      model_enable[c] = enable;
+    end
+    check_reg(c, OffRingBase, model_base[c], "ring window: RING_BASE");
+    check_reg(c, OffRingSize, model_size[c], "ring window: RING_SIZE");
+    check_reg(c, OffRingCtrl, 32'(model_enable[c]), "ring window: RING_CTRL");
+  endtask
+
+  function automatic logic [31:0] ring_span(int unsigned size);
+    return 32'h40 << size;
+  endfunction
+
+  // Boundary cases of the window, then random writes near its edges
+  task automatic window_phase(int c, int unsigned accesses);
+    int other = 1 - c;
+    int unsigned size = $urandom_range(0, 6);
+    logic [31:0] top = win_limit[c] - ring_span(size);
+    read_reg(c, OffRingBase, model_base[c]);
+    read_reg(c, OffRingSize, model_size[c]);
+    model_enable[c] = 1'b0;
+    ring_access(c, OffRingCtrl, 32'h0, 1, "disable");
+
+    ring_access(c, OffRingSize, size, 1, "size while disabled");
+    ring_access(c, OffRingBase, top, 1, "base while disabled");
+    ring_access(c, OffRingCtrl, 32'h1, 1, "enable a ring ending at LIMIT");
+    ring_access(c, OffRingBase, top + 32'h40, 0, "move one record past LIMIT");
+    ring_access(c, OffRingSize, size + 1, 0, "grow past LIMIT");
+    ring_access(c, OffRingBase, win_base[other], 0, "move into the other window");
+    ring_access(c, OffRingBase, win_base[c], 1, "move to BASE");
+    ring_access(c, OffRingSize, size + 1, 1, "grow from BASE");
+    ring_access(c, OffRingBase, win_base[c] - 32'h40, 0, "move one record below BASE");
+    ring_access(c, OffRingCtrl, 32'h0, 1, "disable");
+    ring_access(c, OffRingBase, win_base[other], 1, "base in the other window while disabled");
+    ring_access(c, OffRingCtrl, 32'h1, 0, "enable in the other window");
+    ring_access(c, OffRingBase, top + 32'h40, 1, "base one record late while disabled");
+    ring_access(c, OffRingSize, size, 1, "size while disabled");
+    ring_access(c, OffRingCtrl, 32'h3, 0, "enable one record past LIMIT");
+    ring_access(c, OffRingBase, win_base[c] - 32'h40, 1, "base one record early while disabled");
+    ring_access(c, OffRingCtrl, 32'h1, 0, "enable one record below BASE");
+
+    for (int n = 0; n < accesses && !abort; n++) begin
+      logic [19:0] addr;
+      logic [31:0] data;
+      logic [31:0] edges[] = '{
+          win_base[c],
+          win_base[c] - 32'h40,
+          win_limit[c] - ring_span(model_size[c]),
+          win_limit[c] - ring_span(model_size[c]) + 32'h40,
+          win_base[other],
+          win_limit[other] - 32'h40,
+          win_base[c] + ($urandom_range(0, 4095) << 6)
+      };
+      case ($urandom_range(
+          0, 2
+      ))
+        0: begin
+          addr = OffRingBase;
+          data = $urandom_range(0, 7) == 0 ? $urandom : edges[$urandom_range(0, edges.size()-1)];
+          data = data | 32'($urandom_range(0, 63));
+        end
+        1: begin
+          addr = OffRingSize;
+          data = 32'($urandom_range(0, 22));
+        end
+        default: begin
+          addr = OffRingCtrl;
+          data = 32'($urandom_range(0, 1));
+        end
+      endcase
+      ring_access(c, addr, data, -1, "random");
+    end
+    ring_access(c, OffRingCtrl, 32'h0, 1, "disable");
+  endtask
+
+  // Client 1 never writes a window, and the locked windows hold for both
+  task automatic window_registers_locked();
+    logic [19:0] window_regs[] = '{
+        OffPartMem0Base,
+        OffPartMem0Limit,
+        OffPartMem1Base,
+        OffPartMem1Limit
+    };
+    foreach (window_regs[k]) begin
+      write_reg(1, window_regs[k], win_base[0], SlvErr, "client 1 window write after lock");
+      write_reg(0, window_regs[k], win_base[1], SlvErr, "client 0 window write after lock");
     end
   endtask
 
@@ -1517,6 +1687,8 @@ module tb_port;
     part_code = 16384;
     part_quota = '{188, 188};
     part_locked = 1'b0;
+    win_base = '{0, 0};
+    win_limit = '{0, 0};
     enabled = '0;
     draining = '0;
     cost = '0;
@@ -1576,6 +1748,14 @@ module tb_port;
       end
       command_phase(300);
       check_status_inputs();
+      window_registers_locked();
+      fork
+        window_phase(0, 60);
+        window_phase(1, 60);
+      join
+      for (int c = 0; c < 2; c++) begin
+        check_partition_registers(c, search_w, bus_w);
+      end
       record_phase();
       share_phase(weights[round][0] == 0 ? 1 : weights[round][0],
                   weights[round][1] == 0 ? 1 : weights[round][1]);
@@ -1605,7 +1785,14 @@ module tb_port;
           "halt cause",
           "TIME_LO",
           "BLOCK",
-          "ENABLED"
+          "ENABLED",
+          "ring window: enable a ring ending at LIMIT",
+          "ring window: move one record past LIMIT",
+          "ring window: move into the other window",
+          "ring window: random",
+          "lock with windows sharing one record",
+          "lock with an inverted window",
+          "client 1 window write after lock"
       };
       foreach (required[k]) begin
         automatic bit found = 1'b0;

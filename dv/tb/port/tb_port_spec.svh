@@ -30,6 +30,12 @@ localparam logic [19:0] OffIrqThreshold = 20'h088;
 localparam logic [19:0] OffTimeLo = 20'h090;
 localparam logic [19:0] OffTimeHi = 20'h094;
 localparam logic [19:0] OffBlock = 20'h098;
+localparam logic [19:0] OffPartMem0Base = 20'h0A0;
+localparam logic [19:0] OffPartMem0Limit = 20'h0A4;
+localparam logic [19:0] OffPartMem1Base = 20'h0A8;
+localparam logic [19:0] OffPartMem1Limit = 20'h0AC;
+localparam logic [19:0] OffAllocMemBase = 20'h0B0;
+localparam logic [19:0] OffAllocMemLimit = 20'h0B4;
 
 localparam logic [19:0] ChanPages = 20'h10000;
 localparam logic [19:0] CodeWindow = 20'h20000;
@@ -62,6 +68,8 @@ int unsigned part_chan = 64;
 int unsigned part_code = 16384;
 int unsigned part_quota[2] = '{188, 188};
 bit part_locked = 1'b0;
+logic [31:0] win_base[2] = '{0, 0};
+logic [31:0] win_limit[2] = '{0, 0};
 
 function automatic int unsigned owned_channels(int c);
   int unsigned split = part_chan > 128 ? 128 : part_chan;
@@ -81,6 +89,26 @@ endfunction
 function automatic int unsigned word_base(int c);
   int unsigned split = part_code > 32768 ? 32768 : part_code;
   return c == 0 ? 0 : split;
+endfunction
+
+// The lock needs both windows upright and no address in both
+function automatic bit windows_ok();
+  bit empty[2];
+  for (int c = 0; c < 2; c++) begin
+    if (win_base[c] > win_limit[c]) begin
+      return 1'b0;
+    end
+    empty[c] = win_base[c] == win_limit[c];
+  end
+  return empty[0] || empty[1] || win_base[0] >= win_limit[1] || win_base[1] >= win_limit[0];
+endfunction
+
+// An enabled ring lies wholly inside its client's window
+function automatic bit ring_inside(int c, logic [31:0] base, int unsigned size);
+  logic [31:0] aligned = base & 32'hFFFF_FFC0;
+  longint first = longint'(aligned);
+  longint last = first + 64 * (longint'(1) << size);
+  return part_locked && first >= longint'(win_base[c]) && last <= longint'(win_limit[c]);
 endfunction
 
 // Channel page words: known, structural, bits that must be zero

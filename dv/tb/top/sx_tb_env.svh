@@ -142,13 +142,17 @@ class sx_tb_env;
     end
   endtask
 
-  // Partition and lock through client 0
+  // Partition, memory windows and lock through client 0
   task lock_partition(int chan_split = 64, int quota0 = 188, int quota1 = 188,
                       int code_split = 16384);
     bus[0].wr(AddrPartChan, 32'(chan_split));
     bus[0].wr(AddrPartQuota0, 32'(quota0));
     bus[0].wr(AddrPartQuota1, 32'(quota1));
     bus[0].wr(AddrPartCode, 32'(code_split));
+    bus[0].wr(AddrPartMem0Base, WindowBase[0]);
+    bus[0].wr(AddrPartMem0Limit, WindowLimit[0]);
+    bus[0].wr(AddrPartMem1Base, WindowBase[1]);
+    bus[0].wr(AddrPartMem1Limit, WindowLimit[1]);
     bus[0].wr(AddrLock, 32'h1);
     bus[0].rd_expect(AddrLock, 32'h1, "LOCK");
     part.locked = 1'b1;
@@ -161,8 +165,8 @@ class sx_tb_env;
   endtask
 
   task open_rings(int log2_size = 10);
-    ring[0].open(32'h1000_0000, log2_size);
-    ring[1].open(32'h2000_0000, log2_size);
+    ring[0].open(WindowBase[0], log2_size);
+    ring[1].open(WindowBase[1], log2_size);
   endtask
 
   function int code_words(int client);

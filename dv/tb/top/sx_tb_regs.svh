@@ -34,6 +34,16 @@ localparam bit [19:0] AddrIrqThreshold = 20'h00088;
 localparam bit [19:0] AddrTimeLo = 20'h00090;
 localparam bit [19:0] AddrTimeHi = 20'h00094;
 localparam bit [19:0] AddrBlock = 20'h00098;
+localparam bit [19:0] AddrPartMem0Base = 20'h000A0;
+localparam bit [19:0] AddrPartMem0Limit = 20'h000A4;
+localparam bit [19:0] AddrPartMem1Base = 20'h000A8;
+localparam bit [19:0] AddrPartMem1Limit = 20'h000AC;
+localparam bit [19:0] AddrAllocMemBase = 20'h000B0;
+localparam bit [19:0] AddrAllocMemLimit = 20'h000B4;
+
+// System-memory windows and ring bases the bench gives each client
+localparam bit [31:0] WindowBase[2] = '{32'h1000_0000, 32'h2000_0000};
+localparam bit [31:0] WindowLimit[2] = '{32'h1100_0000, 32'h2100_0000};
 
 // Channel pages and code memory
 localparam bit [19:0] AddrChanPages = 20'h10000;

@@ -543,8 +543,11 @@ class sx_tb_test_reset extends sx_tb_test;
     sx_tb_log::check("access after core reset", write_resp == RespOkay, $sformatf(
                      "IRQ_ENABLE write in the first cycle: response %0d", write_resp));
     sx_tb_log::check("no accept while the reset synchronizer releases", !ar_first && !aw_first,
-                     $sformatf("ready within two edges of the core reset release (ARREADY %0d, AWREADY or WREADY %0d)",
-                               ar_first, aw_first));
+                     $sformatf(
+                     "ready within two edges of the core reset release (ARREADY %0d, AWREADY or WREADY %0d)",
+                     ar_first,
+                     aw_first
+                     ));
     env.bus[1].rd_expect(AddrIrqEnable, 32'h15, "IRQ_ENABLE written in the first cycle");
     check_reset_values();
 
@@ -570,6 +573,12 @@ class sx_tb_test_reset extends sx_tb_test;
       env.bus[c].rd_expect(AddrPartSearchW, 32'h0101, "PART_SEARCH_W");
       env.bus[c].rd_expect(AddrPartBusW, 32'h0101, "PART_BUS_W");
       env.bus[c].rd_expect(AddrLock, 32'h0, "LOCK");
+      env.bus[c].rd_expect(AddrPartMem0Base, 32'h0, "PART_MEM0_BASE");
+      env.bus[c].rd_expect(AddrPartMem0Limit, 32'h0, "PART_MEM0_LIMIT");
+      env.bus[c].rd_expect(AddrPartMem1Base, 32'h0, "PART_MEM1_BASE");
+      env.bus[c].rd_expect(AddrPartMem1Limit, 32'h0, "PART_MEM1_LIMIT");
+      env.bus[c].rd_expect(AddrAllocMemBase, 32'h0, "ALLOC_MEM_BASE");
+      env.bus[c].rd_expect(AddrAllocMemLimit, 32'h0, "ALLOC_MEM_LIMIT");
       env.bus[c].rd_expect(AddrAdmitStatus, 32'h0, "ADMIT_STATUS");
       env.bus[c].rd_expect(AddrCost, 32'h0, "COST");
       for (int w = 0; w < 4; w++) env.bus[c].rd_expect(AddrEnabled0 + 20'(4 * w), 32'h0, "ENABLED");
@@ -753,6 +762,77 @@ class sx_tb_test_slverr extends sx_tb_test;
   endfunction
 endclass
 
+// Client 1 points its enabled ring at client 0's ring after the lock. Every
+// attempt gets SLVERR and changes nothing, and both clients keep their records.
+class sx_tb_test_ring_window extends sx_tb_test;
+  sx_tb_chan chans[$];
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  task attempt(bit [19:0] addr, bit [31:0] data, string what);
+    env.bus[1].wr(addr, data, RespSlverr, what);
+    env.bus[1].rd_expect(AddrRingBase, WindowBase[1], "client 1 RING_BASE kept");
+    env.bus[1].rd_expect(AddrRingSize, 32'(env.ring[1].log2_size), "client 1 RING_SIZE kept");
+    env.bus[1].rd_expect(AddrRingCtrl, 32'h1, "client 1 RING_CTRL kept");
+  endtask
+
+  virtual task run();
+    bit [31:0] span = 32'h40 << 10;
+    build();
+    env.add_spec(spec(1'b0, 1'b0, 1023, 341, 2, 1400.0, 210.0));
+    env.add_spec(spec(1'b1, 1'b0, 1023, 341, 3, -1900.0, 615.0));
+    boot();
+    env.bring_up('{0, 1}, '{0, 0}, chans);
+    run_ms(0.8);
+
+    // Each client reads its own window
+    for (int c = 0; c < 2; c++) begin
+      env.bus[c].rd_expect(AddrAllocMemBase, WindowBase[c], "ALLOC_MEM_BASE");
+      env.bus[c].rd_expect(AddrAllocMemLimit, WindowLimit[c], "ALLOC_MEM_LIMIT");
+    end
+
+    // Moves and growth that leave client 1's window, in mid-traffic
+    attempt(AddrRingBase, WindowBase[0], "client 1 ring onto client 0's ring");
+    attempt(AddrRingBase, WindowLimit[0] - span, "client 1 ring at the top of client 0's window");
+    attempt(AddrRingBase, WindowLimit[1] - span + 32'h40,
+            "client 1 ring one record past its LIMIT");
+    attempt(AddrRingBase, WindowBase[1] - 32'h40, "client 1 ring one record below its BASE");
+    attempt(AddrRingSize, 32'd20, "client 1 ring grown past its LIMIT");
+    env.bus[1].wr(AddrRingCtrl, 32'h1, RespOkay, "client 1 enable of a ring inside its window");
+    attempt(AddrPartMem1Limit, WindowLimit[0], "client 1 widens its window");
+    attempt(AddrPartMem0Base, WindowBase[1], "client 1 moves client 0's window");
+    env.bus[0].wr(AddrPartMem1Base, WindowBase[0], RespSlverr, "client 0 window write after lock");
+    for (int c = 0; c < 2; c++) begin
+      env.bus[c].rd_expect(AddrPartMem0Base, WindowBase[0], "PART_MEM0_BASE");
+      env.bus[c].rd_expect(AddrPartMem0Limit, WindowLimit[0], "PART_MEM0_LIMIT");
+      env.bus[c].rd_expect(AddrPartMem1Base, WindowBase[1], "PART_MEM1_BASE");
+      env.bus[c].rd_expect(AddrPartMem1Limit, WindowLimit[1], "PART_MEM1_LIMIT");
+    end
+    run_ms(1.2);
+    env.finish();
+  endtask
+
+  virtual function bit reached();
+    bit ok = 1'b1;
+    foreach (chans[k]) ok &= valid_dumps(chans[k], 3);
+    for (int c = 0; c < 2; c++) begin
+      int outside = 0;
+      foreach (env.mem.landed[c][k]) begin
+        bit [31:0] addr = env.mem.landed[c][k].addr;
+        if (addr < WindowBase[c] || addr + 32'h40 > WindowLimit[c]) outside++;
+      end
+      sx_tb_log::check(
+          "bursts inside the window", outside == 0 && env.mem.landed[c].size() > 0, $sformatf(
+          "client %0d: %0d of %0d bursts outside its window", c, outside, env.mem.landed[c].size()
+          ));
+      ok &= outside == 0 && env.mem.landed[c].size() > 0;
+    end
+    return ok;
+  endfunction
+endclass
+
 function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint seed);
   case (name)
     "bpsk_boc_e2e": begin
@@ -803,6 +883,10 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
     end
     "axi_slverr": begin
       sx_tb_test_slverr test = new(vifs, seed, name);
+      return test;
+    end
+    "ring_window": begin
+      sx_tb_test_ring_window test = new(vifs, seed, name);
       return test;
     end
     "axi_backpressure": begin

@@ -20,7 +20,7 @@ MACRO_BB := syn/asap7_macros_bb.v
 SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
   --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2
 
-.PHONY: all lint elab test build format clean
+.PHONY: all lint elab test build format clean mutants
 
 all: lint elab test
 
@@ -66,3 +66,8 @@ SYNTH_FLOW = nice -n 15 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+
+# Planted faults of the units whose own tests pass, each on a copy of the tree
+MUTANT_UNITS ?= ingest corr port
+mutants:
+	python3 dv/mutants/mutants.py run $(MUTANT_UNITS) -j 4

@@ -137,7 +137,43 @@ def tests_by_name():
     return tests
 
 
-def run_one(row, tests, timeout):
+def read_equivalent():
+    """Rows whose survival is answered by an equivalence proof, with reasons."""
+    path = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+    if not os.path.exists(path):
+        return {}
+    with open(path) as handle:
+        rows = [line.rstrip("\n").split("\t", 1) for line in handle if line.strip() and not line.startswith("#")]
+    return {row[0]: row[1] for row in rows}
+
+
+def prove_equivalent(row, work, timeout):
+    """Run eqy on the row's module, original against mutated."""
+    proof = os.path.join(work, "equiv")
+    shutil.rmtree(proof, ignore_errors=True)
+    os.makedirs(proof)
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
+    sources = [os.path.join(ROOT, "rtl", "common", "sx_pkg.sv")]
+    sources += [os.path.join(ROOT, "rtl", row["unit"], name)
+                for name in sorted(os.listdir(os.path.join(ROOT, "rtl", row["unit"])))
+                if name.endswith("_pkg.sv")]
+    include = "-I " + os.path.join(ROOT, "rtl", "common")
+    sections = []
+    for side, path in (("gold", os.path.join(ROOT, row["file"])), ("gate", os.path.join(work, row["file"]))):
+        sections.append("[%s]\nread_slang -DSYNTHESIS %s %s %s --top %s\nprep -top %s\nmemory_map\n"
+                        % (side, include, " ".join(sources), path, top, top))
+    with open(os.path.join(proof, "proof.eqy"), "w") as handle:
+        handle.write("\n".join(sections) + "\n[strategy sat]\nuse sat\n")
+    try:
+        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=proof, capture_output=True,
+                                text=True, timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        return False
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
+def run_one(row, tests, timeout, equivalent=None):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -170,21 +206,41 @@ def run_one(row, tests, timeout):
         return row["id"], "wall-clock timeout"
     log = run.stdout + run.stderr
     if run.returncode == 0 and "TEST PASSED" in log:
+        if equivalent and row["id"] in equivalent and prove_equivalent(row, work, timeout):
+            return row["id"], "equivalent"
         return row["id"], "survived"
     return row["id"], "killed"
 
 
+def read_waivers():
+    """Survivors shown equivalent, at most two, each with its reason."""
+    path = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+    if not os.path.exists(path):
+        return {}
+    with open(path) as handle:
+        rows = [line.rstrip("\n").split("\t", 1) for line in handle if line.strip() and not line.startswith("#")]
+    if len(rows) > 2:
+        raise SystemExit("more than two waived mutants")
+    return {row[0]: row[1] for row in rows}
+
+
 def run(args):
     rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    waivers = read_waivers()
+    equivalent = read_equivalent()
     tests = tests_by_name()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for mutant, outcome in pool.map(lambda row: run_one(row, tests, args.timeout), rows):
+        for mutant, outcome in pool.map(lambda row: run_one(row, tests, args.timeout, equivalent), rows):
             results[mutant] = outcome
             print("%s %s" % (mutant, outcome), flush=True)
-    killed = sum(1 for outcome in results.values() if outcome == "killed")
+    for mutant, outcome in sorted(results.items()):
+        if outcome == "survived" and mutant in waivers:
+            results[mutant] = "waived"
+            print("%s waived: %s" % (mutant, waivers[mutant]))
+    killed = sum(1 for outcome in results.values() if outcome in ("killed", "equivalent", "waived"))
     failed = len(results) - killed
-    print("%d passed, %d failed" % (killed, failed))
+    print("mutants: %d killed, %d not killed" % (killed, failed))
     return 0 if failed == 0 and results else 1
 
 

@@ -229,6 +229,7 @@ package tb_corr_prep_pkg;
       end
     end
 
+    e.p.spanned = ahead > 0;
     e.p.chan = v.chan;
     e.p.client = v.client;
     e.p.gen = v.gen;

@@ -26,8 +26,11 @@ part of the block yet.
      - Per-client phase counts in flops, every rebalancing move issued at
        once, freed quarter units stay charged (enable returns busy) until the
        client's phases are within one, so a round never exceeds 95 visits.
-     - Churn test at 94 units with the latency checked on every dump of both
-       clients: not yet written (rebalancing is not built yet).
+       A moved channel skips the one to three blocks between its old and new
+       groups as a span (epochs flagged invalid), because the engine has no
+       short visit yet.
+     - ``sched_unit`` (the churn case, round size asserted at 95). The
+       top-level churn test with latency on every dump is not yet written.
    * - 2
      - N = 4 with the peak at +0.75 chip sends the discriminator to case 1,
        which outputs 0. N = 2 at +0.6 chip gives the wrong sign.
@@ -129,7 +132,7 @@ part of the block yet.
      - A system-memory window per client among the locked partition
        registers. The lock is refused when the windows overlap, and a ring
        that does not lie inside its client's window gets SLVERR.
-     - Ring window test: not yet written (see the known issues).
+     - ``port_unit`` (window rules and boundaries) and ``ring_window``.
    * - R2
      - With one command number for all control words, a slew reloads the
        carrier frequency and rewinds a ramp, and a later code-rate write

@@ -54,3 +54,23 @@ NCO state                  128 entries, one port
 
 Every stage holds one wide add or one small multiply, because at the slow
 ASAP7 corner a 32-bit add takes about 1.1 ns of the 1.745 ns cycle.
+
+Rules for the units still to come
+---------------------------------
+
+Two rules are settled now, because the units already built have to carry
+what they need.
+
+*Coherent intervals.* The discriminator starts a coherent interval of ``K``
+dumps only at a dump whose epoch count modulo ``K`` equals the channel's
+interval offset (TRACK[13:9]). Dumps before the first such boundary are
+discarded. The engine's epoch count advances by exactly one per boundary and
+by the skipped count across a span, and a slew does not change it, so the
+alignment holds across gaps and changes of ``K``. The host writes the offset
+from the symbol timing it knows (for a Galileo E1 data channel with 1,023-chip
+dumps and ``K = 4``, the epoch count of the first dump that starts a symbol).
+
+*Snapshot cuts.* The ingest raises ``snap_cut_o`` for every gap, time-base
+break and front-end restart. A snapshot capture that sees a cut ends its job
+with an invalid-snapshot result, makes no hand-over, and clears the snapshot
+tag, so a later reuse job captures again.

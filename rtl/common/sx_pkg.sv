@@ -90,7 +90,7 @@ package sx_pkg;
   typedef struct packed {
     logic                 time_break;
     logic [GapCountW-1:0] missing;
-    raw_sample_t          sample;
+    raw_sample_t sample;
   } fe_entry_t;
 
   // Ingest to scheduler: one completed block, or a run of void blocks
@@ -117,31 +117,31 @@ package sx_pkg;
 
   // Snapshot tap towards the search engine
   typedef struct packed {
-    dec_sample_t   sample;
+    dec_sample_t sample;
     sample_index_t index;
   } snap_tap_t;
 
   // Channel configuration, structural except where marked live
   typedef struct packed {
-    logic                 boc;
-    logic                 pilot;
-    logic                 decim;
-    logic [CodeAddrW-1:0] prim_base;
-    logic [ChipW-1:0]     prim_len_m1;
-    logic [CodeAddrW-1:0] data_base;
-    logic [CodeAddrW-1:0] sec_base;
-    logic [SecW-1:0]      sec_len_m1;
-    logic [ChipW-1:0]     dump_len_m1;
-    logic [ChipW-1:0]     init_chip;
-    logic [SecW-1:0]      init_sec;
-    logic [CodeFracW-1:0] init_frac;
+    logic                  boc;
+    logic                  pilot;
+    logic                  decim;
+    logic [CodeAddrW-1:0]  prim_base;
+    logic [ChipW-1:0]      prim_len_m1;
+    logic [CodeAddrW-1:0]  data_base;
+    logic [CodeAddrW-1:0]  sec_base;
+    logic [SecW-1:0]       sec_len_m1;
+    logic [ChipW-1:0]      dump_len_m1;
+    logic [ChipW-1:0]      init_chip;
+    logic [SecW-1:0]       init_sec;
+    logic [CodeFracW-1:0]  init_frac;
     logic [CarrPhaseW-1:0] init_carr;
-    block_t               start_block;
+    block_t                start_block;
     // live fields
-    logic [TapsW-1:0]     taps_n;
-    logic [4:0]           coh_k;
-    logic [4:0]           coh_offset;
-    logic                 rec_raw;
+    logic [TapsW-1:0]      taps_n;
+    logic [4:0]            coh_k;
+    logic [4:0]            coh_offset;
+    logic                  rec_raw;
   } cfg_t;
 
   // Commanded words; carrier frequency and slew each act once per command number
@@ -258,11 +258,11 @@ package sx_pkg;
 
   // Partition, fixed at lock
   typedef struct packed {
-    logic                 locked;
-    logic [ChanW:0]       chan_split;
-    logic [QuarterW-1:0]  quota0;
-    logic [QuarterW-1:0]  quota1;
-    logic [CodeAddrW:0]   code_split;
+    logic                locked;
+    logic [ChanW:0]      chan_split;
+    logic [QuarterW-1:0] quota0;
+    logic [QuarterW-1:0] quota1;
+    logic [CodeAddrW:0]  code_split;
   } part_t;
 
   // Command port
@@ -275,31 +275,31 @@ package sx_pkg;
   typedef enum logic [2:0] {
     OpCfgWrite = 3'd0,
     OpCtlWrite = 3'd1,
-    OpCfgRead  = 3'd2,
-    OpCtlRead  = 3'd3,
-    OpEnable   = 3'd4,
-    OpDisable  = 3'd5,
+    OpCfgRead = 3'd2,
+    OpCtlRead = 3'd3,
+    OpEnable = 3'd4,
+    OpDisable = 3'd5,
     OpStateRead = 3'd6
   } cmd_op_e;
 
   // Channel register words, index = byte offset / 4 within the channel page
   typedef enum logic [5:0] {
-    RegMode      = 6'h00,
-    RegPrim      = 6'h01,
-    RegData      = 6'h02,
-    RegSec       = 6'h03,
-    RegDump      = 6'h04,
-    RegInitCode  = 6'h05,
-    RegInitFrac  = 6'h06,
-    RegInitCarr  = 6'h07,
-    RegStart     = 6'h08,
-    RegTrack     = 6'h10,
-    RegFreqLo    = 6'h20,
-    RegFreqHi    = 6'h21,
-    RegRate      = 6'h22,
-    RegCodeRate  = 6'h23,
-    RegSlew      = 6'h24,
-    RegState     = 6'h30
+    RegMode     = 6'h00,
+    RegPrim     = 6'h01,
+    RegData     = 6'h02,
+    RegSec      = 6'h03,
+    RegDump     = 6'h04,
+    RegInitCode = 6'h05,
+    RegInitFrac = 6'h06,
+    RegInitCarr = 6'h07,
+    RegStart    = 6'h08,
+    RegTrack    = 6'h10,
+    RegFreqLo   = 6'h20,
+    RegFreqHi   = 6'h21,
+    RegRate     = 6'h22,
+    RegCodeRate = 6'h23,
+    RegSlew     = 6'h24,
+    RegState    = 6'h30
   } chan_reg_e;
 
   typedef struct packed {

@@ -1,0 +1,101 @@
+Verification
+============
+
+The block has one transaction-level reference model, ``sx_ref_pkg`` in
+``dv/model``, written from :doc:`engine`, :doc:`ingest`, :doc:`scheduler` and
+:doc:`interface` without reading the RTL. It gives bit-exact NCO states,
+correlations, dumps, records and admission decisions, and a small
+double-precision path for error bounds. The signal class ``sx_signal`` makes
+front-end samples for up to twelve satellites with random codes, Doppler and
+Doppler-rate ramps, noise at a set C/N0, a 15 MHz band limit and 4-bit
+quantization. Every test runs under Verilator with assertions on and from a
+random initial state (``+verilator+rand+reset+2``), on a fixed seed.
+
+Testbenches
+-----------
+
+================  ================================================================
+bench             scope
+================  ================================================================
+``top``           ``sx_top`` with AXI4-Lite drivers for both clients, an AXI4
+                  memory with random backpressure and injectable SLVERR, a
+                  front-end driver that can stop the core clock or drop valid,
+                  a ring reader that works as software does, the scoreboard and
+                  the invariant checkers
+``corr``          ``sx_corr`` alone; the bench plays the scheduler, the ingest
+                  rings and the host, and checks every writeback, dump and tick
+                  latch against the model
+``corr_prep``     the engine's preparation stage (span advance, commands, windows)
+``sched``         ``sx_sched``; the bench plays the engine and checks admission,
+                  rounds, command numbers and generations
+``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
+                  and the AXI4 manager under backpressure
+``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
+``fifo``,         common FIFOs and RAM wrappers
+``afifo``,
+``ram``
+================  ================================================================
+
+The ``sched`` and ``corr_prep`` benches were written by the designers of
+those units, and their expected values come from the reference model or from a
+reference in the bench written from :doc:`engine`. All other benches were
+written without reading the RTL bodies.
+
+Top-level tests
+---------------
+
+=====================  ==========================================================
+test                   what it shows
+=====================  ==========================================================
+bpsk_boc_e2e           a BPSK(1) and a BOC(1,1) channel from the front-end port
+                       to raw dump records in memory, bit-exact
+multi_round            several channels of both clients in one round
+epoch_edges            epochs ending on the first and on the last sample of a block
+overflow_short         FIFO overflow in mid-epoch (core clock stopped), one span,
+                       later epochs valid and on time
+overflow_long          the same with a gap longer than the 4,096-sample ring
+valid_low_gap          ``fe_valid_i`` low for 1,000 cycles counts as missing samples
+rate_ramp_slew         frequency ramp over many visits, a slew applied once, a slew
+                       followed by a code-rate write, a rate write that keeps the
+                       running frequency
+e1_l1c_1ms             Galileo E1 and L1C pilots dumping every 1 ms with secondary codes
+reset_core, reset_fe   each reset alone in mid-traffic, with an access or a sample in
+                       the first cycle after it
+random_init            short end-to-end run from a random initial state
+axi_backpressure       heavy random backpressure on the manager, ring wrap
+axi_slverr             an error response halts one client's ring only
+=====================  ==========================================================
+
+Invariant checkers
+------------------
+
+The scoreboard checks three invariants on every record.
+
+* Every sample enters each enabled channel's epoch exactly once. The checker
+  follows each channel's epoch count through its dumps, and a step other than
+  one must match the span the model computed for that gap.
+* All records of one tick carry one sample index. The checker runs on every
+  tick record, but the tick issue is not built yet, so it has had no record
+  to check. It is not counted as covered.
+* Nothing one client does changes the other's contexts, records or quota. The
+  isolation tests that would exercise this under a flooding client are not
+  written yet.
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` lists one-line RTL faults drawn with
+``dv/mutants/mutants.py draw`` (lines picked by ``shuf`` with a fixed random
+source, half of them on control lines, operator from a fixed list). These are
+deliberate test bugs. ``make mutants`` applies each one to a copy of the
+repository, builds the row's test and runs it. A row counts as killed only
+when the test fails on its own checks, assertions or cycle watchdog; a build
+error or a wall-clock timeout is not a kill. Each unit's rows join CI once its
+own tests pass.
+
+Not yet verified
+----------------
+
+The measurement tick, decimated-phase rebalancing, the discriminators, the
+loop engine and the search engine are not built, so their tests are missing
+(see :doc:`design_review`). No coverage figure and no formal proof exist yet.

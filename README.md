@@ -1,13 +1,121 @@
 # Shaoxing-GNSS
 
-Shaoxing-GNSS is a 128-channel L1-band GNSS tracking and search baseband in SystemVerilog. It tracks BPSK(1) and BOC(1,1)-family signals with five to nine correlators per channel, and it divides its correlators, search engine and memory bandwidth between two isolated software clients.
+Shaoxing-GNSS is a 128-channel L1-band GNSS tracking and search baseband in
+SystemVerilog. Two isolated software clients share it: each has its own
+register port, channels, code memory, quota and record ring, and neither can
+see or slow the other. This release contains the sample ingest, the scheduler,
+the replica and correlator engine and the client ports, running end to end
+from the front-end port to raw dump records in system memory. The
+discriminators, the loop engine and the search engine are not built yet (see
+the known issues).
+
+```
+ fe_clk_i                          clk_i (572.88 MHz)
+ 4-bit I/Q --> sx_ingest ------> raw and decimated rings ---------+
+               async FIFO,       block posts                      |
+               sample counter         |                           v
+                                      v                  +----------------+
+ s0_ AXI4-Lite --+            +-------------+  visits    |    sx_corr     |
+                 |  commands  |  sx_sched   | ---------> | NCO, code mem, |
+ s1_ AXI4-Lite --+--> sx_port | contexts,   | <--------- | 10 correlators |
+                 |            | rounds,     |  writeback | x 8 lanes      |
+ irq_o <---------+            | admission   |            +----------------+
+                 |            +-------------+                   | dumps
+ m_ AXI4 <-------+<---------------------------------------------+
+ (records)        record FIFOs, one ring per client
+```
+
+## Features
+
+- Front end: 4-bit I/Q at 40.92 Msps through a 16-entry gray-pointer FIFO.
+  The 40-bit sample counter counts every sample period, including samples lost
+  to overflow or to cycles with valid low, which mark their blocks void.
+- Rings: 4,096 raw samples and the decimated ring (sums of four) for 16 blocks
+  of 256 samples, with per-block tags and void flags.
+- Engine: visits of 32 compute cycles on eight lanes, 32-bit carrier phase
+  with a 48-bit running frequency and a rate word, code NCO with 32-bit
+  fraction, primary, data and secondary codes up to 16,384 chips from a
+  1-Mbit code memory partitioned by client, sine-phased BOC(1,1), nine
+  quarter-chip taps and a data arm, 24-bit saturating accumulators, a run-time
+  dump length with the epoch split at the exact sample, decimated visits over
+  four blocks, span advance across gaps of any length, carrier and slew
+  commands applied exactly once, and the tick latch with the decimated 3/8
+  correction.
+- Scheduler: configuration, control and NCO state stores with one writer each,
+  rounds in block order issued by priority encoders, a command port for host,
+  loop and search sources, generation counts, admission by per-client quota
+  and the 94-unit total, decimated channels placed in the least loaded phase,
+  and per-client rebalancing after a disable with the freed units held until
+  the phases are within one, so a round stays within 95 visits.
+- Client ports: two AXI4-Lite maps with partition-relative channels and code
+  memory, the partition lock (refused when quotas exceed 94 units or the
+  clients' system-memory windows overlap), SLVERR on invalid accesses,
+  interrupts, and a 64-bit AXI4 manager writing 64-byte records to each
+  client's ring, which must lie inside the client's window, with a weighted
+  share of the bursts.
+
+The documents are in `doc/`: `interface.rst` (ports, registers, records,
+resets), `engine.rst` (bit-exact arithmetic), `ingest.rst`, `scheduler.rst`,
+`verification.rst` and `design_review.rst`. Software uses
+`sw/include/sx_regs.h`.
 
 ## Build and test
 
-The tools are Verilator 5.052, Yosys with `read_slang`, slang and Verible. The test command, which CI runs through `.ci/run`, is:
+The tools are Verilator 5.052, Yosys with `read_slang`, slang and Verible.
+The test command, which CI runs through `.ci/run`, is:
 
 ```sh
-make lint elab test
+make lint elab test mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the simulation and the synthesis builds. `make elab` elaborates the synthesis build in Yosys and fails on any latch, combinational loop, undriven or multiply driven net. `make test` builds and runs every test in `dv/tests.list` and ends with `N passed, N failed`. A single testbench builds with `make build TB=<name>`, and `make format` runs Verible over the sources.
+`make lint` runs Verilator `-Wall` and slang on the simulation and synthesis
+builds. `make elab` elaborates the synthesis build in Yosys and fails on any
+latch, combinational loop, undriven or multiply driven net. `make test` builds
+and runs every test in `dv/tests.list` and ends with `N passed, N failed`.
+`make mutants` runs the planted faults of `dv/mutants/mutants.tsv`. A single
+testbench builds with `make build TB=<name>`, and `make synth` runs synthesis
+and slow-corner timing through the OpenROAD flow.
+
+## Measured results
+
+| figure | value | target | measured by |
+|---|---|---|---|
+| worst full-rate dump latency, light load | 3,773 cycles | 7,168 | `make test` (multi_round) |
+| worst decimated dump latency, light load | 14,443 cycles | 17,920 | `make test` (epoch_edges) |
+| engine visit interval, back to back | 34 cycles | 36 | `make test` (corr_unit) |
+
+The latencies run from the ring write of an epoch's last sample to the OKAY
+response of its record's burst. The figures at the full 94 units are not
+measured yet.
+
+The first synthesis (`make synth`, Yosys and OpenSTA on ASAP7 at the slow
+corner, before placement) ran on an earlier revision of this release, before
+the memory windows and the phase rebalancing were added. It gave 413,549
+standard cells (77,996 flip-flops), 146 macros (128 fakeram7_256x32 for the
+code memory, 12 fakeram7_128x64 for the NCO state, 6 fakeregfile_128x64 for
+the rings) and a worst setup slack of -605 ps against the 1,745.6 ps core
+period. All failing endpoints are the write enable of the code memory, which
+one gate drives to all 128 tiles. The current tree has not been synthesized.
+
+## Known issues
+
+- The discriminators, the loop engine and the search engine are not built, so
+  there are no tracking or search records and the loop and search lanes of
+  the command port are idle.
+- The measurement tick is not issued yet. The engine latches a tick when a
+  visit carries one, but the scheduler never does, so the tick invariant
+  checker has nothing to check.
+- A decimated channel moved to another phase by rebalancing skips the one to
+  three blocks between its old and new groups as a span, so its epochs there
+  are flagged invalid and those samples enter no epoch. The planned short
+  visit needs an engine change.
+- Timing is not met: the code memory's write enable, address and data fan out
+  from one gate to 128 small macros (-605 ps in the first synthesis). The
+  request must be registered after arbitration and the memory built from
+  fewer, larger macros.
+- The design is large for its function. The scheduler keeps its
+  configuration and control stores in flops (about 46,000), and the port's
+  record FIFOs take about 8,000 more.
+- The full-load latency test at 94 units, the top-level churn test and the
+  isolation test under a flooding client are not written.
+- No coverage figure and no formal proof exist yet.

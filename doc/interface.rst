@@ -68,7 +68,8 @@ front end alone     Flushes both sides of the sample FIFO, marks the block in
                     clients. The sample counter keeps its value, and the next
                     accepted sample continues from it. Channels, registers and
                     rings are untouched.
-both                Both of the above.
+both                The same as a core reset alone. No restart event is posted,
+                    because the state it would refer to is cleared.
 ==================  ===============================================================
 
 While its own reset or the other domain's synchronized reset is asserted,

@@ -18,6 +18,7 @@ module sx_ram_1p #(
 );
 
   localparam int unsigned MaxFlopBits = 4096;
+  localparam int unsigned MaxTiles = 16;
 
 `ifdef SX_ASAP7_MACROS
   localparam bit MacroBuild = 1'b1;
@@ -62,11 +63,23 @@ module sx_ram_1p #(
         ((Width + kind_width(kind) - 1) / kind_width(kind));
   endfunction
 
-  // Smallest total area wins, and the earlier kind wins a tie
+  function automatic bit kind_fits(int unsigned kind);
+    return kind_tiles(kind) <= MaxTiles;
+  endfunction
+
+  // Kind choice
+  // The smallest total area wins and the earlier kind wins a tie, but a kind
+  // of at most MaxTiles tiles beats any with more. The enable, address and
+  // write data load every tile, and 128 small tiles on one net missed the
+  // core clock.
   function automatic int unsigned best_kind();
     int unsigned best = 0;
     for (int unsigned kind = 1; kind < 4; kind++) begin
-      if (kind_tiles(kind) * kind_area(kind) < kind_tiles(best) * kind_area(best)) begin
+      if (kind_fits(kind) != kind_fits(best)) begin
+        if (kind_fits(kind)) begin
+          best = kind;
+        end
+      end else if (kind_tiles(kind) * kind_area(kind) < kind_tiles(best) * kind_area(best)) begin
         best = kind;
       end
     end

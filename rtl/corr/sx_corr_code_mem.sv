@@ -3,7 +3,8 @@
 // a visit come as one burst of at most eleven, and bursts are at least five
 // cycles apart, which bounds the host wait. Engine addresses are relative to
 // the visit owner's partition, and a read outside it returns zero without
-// touching the RAM.
+// touching the RAM. The granted request is registered before it reaches the
+// RAM, so a response arrives two cycles after its grant.
 
 `include "sx_assert.svh"
 
@@ -46,9 +47,16 @@ module sx_corr_code_mem
   logic search_grant;
   logic [GlobalW-1:0] eng_global;
   logic eng_inside;
-  logic ram_req;
-  logic ram_we;
-  logic [CodeAddrW-1:0] ram_addr;
+  logic ram_req_d;
+  logic [CodeAddrW-1:0] ram_addr_d;
+  logic ram_req_q;
+  logic ram_we_q;
+  logic [CodeAddrW-1:0] ram_addr_q;
+  logic [CodeWordW-1:0] ram_wdata_q;
+  logic issue_eng_q;
+  logic issue_zero_q;
+  logic issue_host_q;
+  logic issue_search_q;
   logic [CodeWordW-1:0] ram_rdata;
   logic eng_rsp_q;
   logic eng_zero_q;
@@ -84,19 +92,43 @@ module sx_corr_code_mem
   assign search_grant = search_req_valid_i && search_req_ready_o;
 
   always_comb begin
-    ram_req  = 1'b0;
-    ram_we   = 1'b0;
-    ram_addr = search_req_addr_i;
+    ram_req_d  = 1'b0;
+    ram_addr_d = search_req_addr_i;
     if (eng_grant) begin
-      ram_req  = eng_inside;
-      ram_addr = eng_global[CodeAddrW-1:0];
+      ram_req_d  = eng_inside;
+      ram_addr_d = eng_global[CodeAddrW-1:0];
     end else if (host_grant) begin
-      ram_req  = 1'b1;
-      ram_we   = host_req_we_i;
-      ram_addr = host_req_addr_i;
+      ram_req_d  = 1'b1;
+      ram_addr_d = host_req_addr_i;
     end else if (search_grant) begin
-      ram_req = 1'b1;
+      ram_req_d = 1'b1;
     end
+  end
+
+  // Issue stage
+  // The RAM is driven from flops because its enable, address and data fan out
+  // to every macro tile, and that net does not fit behind the arbitration.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_req_q <= 1'b0;
+      ram_we_q <= 1'b0;
+      issue_eng_q <= 1'b0;
+      issue_zero_q <= 1'b0;
+      issue_host_q <= 1'b0;
+      issue_search_q <= 1'b0;
+    end else begin
+      ram_req_q <= ram_req_d;
+      ram_we_q <= host_grant && host_req_we_i;
+      issue_eng_q <= eng_grant;
+      issue_zero_q <= eng_grant && !eng_inside;
+      issue_host_q <= host_grant;
+      issue_search_q <= search_grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ram_addr_q  <= ram_addr_d;
+    ram_wdata_q <= host_req_wdata_i;
   end
 
   sx_ram_1p #(
@@ -104,14 +136,14 @@ module sx_corr_code_mem
       .Width(CodeWordW)
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(host_req_wdata_i),
+      .req_i  (ram_req_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(ram_rdata)
   );
 
-  // Responses one cycle after the grant
+  // Responses one cycle after the issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_rsp_q <= 1'b0;
@@ -119,10 +151,10 @@ module sx_corr_code_mem
       host_rsp_q <= 1'b0;
       search_rsp_q <= 1'b0;
     end else begin
-      eng_rsp_q <= eng_grant;
-      eng_zero_q <= eng_grant && !eng_inside;
-      host_rsp_q <= host_grant;
-      search_rsp_q <= search_grant;
+      eng_rsp_q <= issue_eng_q;
+      eng_zero_q <= issue_zero_q;
+      host_rsp_q <= issue_host_q;
+      search_rsp_q <= issue_search_q;
     end
   end
 
@@ -134,6 +166,10 @@ module sx_corr_code_mem
   assign search_rsp_rdata_o = ram_rdata;
 
   `SX_ASSERT(OneGrant, $onehot0({eng_grant, host_grant, search_grant}))
+  `SX_ASSERT(OneIssue, $onehot0({issue_eng_q, issue_host_q, issue_search_q}))
+  `SX_ASSERT(RamOnlyForIssue,
+             ram_req_q |-> issue_eng_q && !issue_zero_q || issue_host_q || issue_search_q)
+  `SX_ASSERT(WriteOnlyForHost, ram_we_q |-> ram_req_q && issue_host_q)
 `ifdef SX_ASSERTIONS_ON
   logic [6:0] host_wait_q;
 

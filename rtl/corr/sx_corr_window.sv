@@ -3,6 +3,7 @@
 // the three secondary chips as one to three words, skipping a word that an
 // earlier secondary slot already reads. Reads leave one per cycle from a
 // registered request, and the windows are assembled once the last word is in.
+// Responses come back in request order after any number of cycles.
 
 `include "sx_assert.svh"
 
@@ -84,7 +85,9 @@ module sx_corr_window
   logic request_q;
   logic [RelAddrW-1:0] request_addr_q;
   logic [SlotW-1:0] request_slot_q;
-  logic [SlotW-1:0] response_slot_q;
+  logic [NumSlots-1:0] outstanding_q;
+  logic [NumSlots-1:0] outstanding_d;
+  logic [SlotW-1:0] response_slot;
   logic [NumSlots-1:0][CodeWordW-1:0] word_q;
 
   logic [WindowChips-1:0] pilot_window;
@@ -108,7 +111,7 @@ module sx_corr_window
       WinSelect: state_d = WinRead;
       WinRead: begin
         // The last response, if any, lands in this cycle
-        if (pending_q == '0 && !request_q) begin
+        if (pending_q == '0 && !request_q && outstanding_d == '0) begin
           state_d = WinAssemble;
         end
       end
@@ -223,11 +226,38 @@ module sx_corr_window
       request_addr_q <= slot_addr_q[pick];
       request_slot_q <= pick;
     end
-    if (request_q && read_ready_i) begin
-      response_slot_q <= request_slot_q;
-    end
     if (read_rsp_valid_i) begin
-      word_q[response_slot_q] <= read_rsp_data_i;
+      word_q[response_slot] <= read_rsp_data_i;
+    end
+  end
+
+  // Outstanding reads
+  // Slots are requested in ascending order, so the lowest outstanding slot is
+  // the oldest one and owns the next response.
+  always_comb begin
+    response_slot = '0;
+    for (int k = NumSlots - 1; k >= 0; k--) begin
+      if (outstanding_q[k]) begin
+        response_slot = SlotW'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    outstanding_d = outstanding_q;
+    if (read_rsp_valid_i) begin
+      outstanding_d[response_slot] = 1'b0;
+    end
+    if (request_q && read_ready_i) begin
+      outstanding_d[request_slot_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_d;
     end
   end
 
@@ -278,20 +308,9 @@ module sx_corr_window
   assign read_client_o = client_q;
   assign read_addr_o = request_addr_q;
 
-`ifdef SX_ASSERTIONS_ON
-  logic response_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      response_q <= 1'b0;
-    end else begin
-      response_q <= request_q && read_ready_i;
-    end
-  end
-
-  `SX_ASSERT(ResponseOnTime, read_rsp_valid_i == response_q)
-`endif
-
+  `SX_ASSERT(ResponseExpected, read_rsp_valid_i |-> outstanding_q != '0)
+  `SX_ASSERT(RequestAscending, request_q |-> outstanding_q >> request_slot_q == '0)
+  `SX_ASSERT(NothingOutstandingAtAssembly, state_q == WinAssemble |-> outstanding_q == '0)
   `SX_ASSERT(NoStartWhileBusy, start_i |-> state_q == WinIdle)
   `SX_ASSERT(RequestHeld, read_valid_o && !read_ready_i |=> read_valid_o && $stable
                           ({read_client_o, read_addr_o}))

@@ -2,9 +2,9 @@
 
 module tb_ram;
 
-  localparam int unsigned NumSingle = 5;
-  localparam int unsigned SingleDepth[NumSingle] = '{1000, 2560, 2048, 300, 100};
-  localparam int unsigned SingleWidth[NumSingle] = '{64, 256, 39, 100, 32};
+  localparam int unsigned NumSingle = 6;
+  localparam int unsigned SingleDepth[NumSingle] = '{1000, 2560, 2048, 300, 100, 32768};
+  localparam int unsigned SingleWidth[NumSingle] = '{64, 256, 39, 100, 32, 32};
   localparam int unsigned NumDual = 4;
   localparam int unsigned DualDepth[NumDual] = '{512, 64, 200, 100};
   localparam int unsigned DualWidth[NumDual] = '{64, 100, 40, 32};

@@ -166,8 +166,8 @@ def prove_equivalent(row, work, timeout):
     with open(os.path.join(proof, "proof.eqy"), "w") as handle:
         handle.write("\n".join(sections) + "\n[strategy sat]\nuse sat\n")
     try:
-        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=proof, capture_output=True,
-                                text=True, timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+        result = subprocess.run(["eqy", "-j", "4", "-f", "proof.eqy"], cwd=proof, capture_output=True,
+                                text=True, timeout=2 * timeout, env=dict(os.environ, TMPDIR="/tmp"))
     except subprocess.TimeoutExpired:
         return False
     return result.returncode == 0 and "DONE (PASS" in result.stdout

@@ -25,6 +25,13 @@ class sx_tb_chan;
   longint start_block;
   longint enable_block;
 
+  // Phase at the enable, phase moves by the rebalancer with the first round
+  // block that sees each, and the block in which a disable was accepted
+  int enable_phase;
+  longint move_block[$];
+  int move_phase[$];
+  longint disable_block = -1;
+
   // Prediction: dumps, the round block that closed each, the last raw
   // sample index of each epoch (-1 when not derived) and whether it must
   // have arrived by the end of the run
@@ -48,6 +55,12 @@ class sx_tb_chan;
     name = $sformatf("client %0d channel %0d", client, rel);
     mirror = new(abs, 1'(client));
     mirror.code_words_owned = code_words;
+  endfunction
+
+  function int phase_at(longint block);
+    int p = enable_phase;
+    foreach (move_block[k]) if (move_block[k] <= block) p = move_phase[k];
+    return p;
   endfunction
 
   function void clear_prediction();

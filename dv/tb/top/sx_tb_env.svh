@@ -48,6 +48,9 @@ class sx_tb_env;
   int dumps_valid;
   int dumps_span;
   int latency_checked;
+  int latency_unmeasured;
+  int enable_busy;
+  int moves;
   longint latency_max[2];
   int events_compared;
 
@@ -339,17 +342,32 @@ class sx_tb_env;
         '($floor(sat.doppler_rate * 256.0 / SampleRate / SampleRate * 281474976710656.0 + 0.5));
   endfunction
 
-  // Enable with the admission outcome the model expects
-  task enable_channel(sx_tb_chan ch);
-    admit_e expect_status = admission.enable_chan(ch.abs, ch.mirror.cfg, ch.mirror.ctl);
+  // Enable with the admission outcome the model expects. The model does not
+  // know when a rebalance runs, so with retry_busy a busy answer is retried.
+  task enable_channel(sx_tb_chan ch, bit retry_busy = 1'b0);
+    admit_e expect_status;
+    bit [31:0] status;
     bit [31:0] state;
-    bus[ch.client].wr(AddrChEnable, 32'(ch.rel),
-                      expect_status == AdmitAccepted ? RespOkay : RespSlverr, $sformatf(
-                      "enable of %s", ch.name));
-    bus[ch.client].rd_expect(AddrAdmitStatus, 32'(expect_status), "ADMIT_STATUS");
+    int resp;
+    int tries = 0;
+    forever begin
+      bus[ch.client].write(AddrChEnable, 32'(ch.rel), resp);
+      bus[ch.client].rd(AddrAdmitStatus, status);
+      if (!retry_busy || status != 32'(AdmitBusy) || tries == 16) break;
+      tries++;
+      enable_busy++;
+    end
+    expect_status = admission.enable_chan(ch.abs, ch.mirror.cfg, ch.mirror.ctl);
+    sx_tb_log::check("register write response",
+                     resp == (expect_status == AdmitAccepted ? RespOkay : RespSlverr), $sformatf(
+                     "enable of %s: response %0d, model status %0d", ch.name, resp, expect_status));
+    sx_tb_log::check("register read value", status == 32'(expect_status), $sformatf(
+                     "enable of %s: ADMIT_STATUS %0d, expected %0d", ch.name, status, expect_status
+                     ));
     if (expect_status != AdmitAccepted) return;
-    ch.gen   = admission.gen[ch.abs];
+    ch.gen = admission.gen[ch.abs];
     ch.phase = admission.phase[ch.abs];
+    ch.enable_phase = ch.phase;
     ch.mirror.enabled(ch.gen);
     ch.enabled = 1'b1;
     ch.enable_block = fe.block_now();
@@ -367,6 +385,55 @@ class sx_tb_env;
                      ch.gen,
                      ch.phase
                      ));
+  endtask
+
+  // Disable placed in the middle of a block, after the round of the block
+  // before has started and before the next round starts, so any phase move it
+  // causes applies from the round of this block. The response alone tells the
+  // outcome, so an enable can follow within the rebalance.
+  task timed_disable(sx_tb_chan ch);
+    admit_e expect_status;
+    sx_ref_move_t moved[$];
+    longint block;
+    int resp;
+    if (fe.index_now() < 0 || fe.index_now() % BlockSamples < 32 ||
+        fe.index_now() % BlockSamples > 200) begin
+      fe.wait_block_offset(32);
+    end
+    block = fe.block_now();
+    expect_status = admission.disable_chan(ch.abs);
+    bus[ch.client].write(AddrChDisable, 32'(ch.rel), resp);
+    sx_tb_log::check(
+        "register write response", resp == (expect_status == AdmitAccepted ? RespOkay : RespSlverr),
+        $sformatf("disable of %s: response %0d, model status %0d", ch.name, resp, expect_status));
+    sx_tb_log::check("bench disable timing",
+                     fe.block_now() == block && fe.index_now() % BlockSamples < 240, $sformatf(
+                     "%s disable in block %0d finished late", ch.name, block));
+    if (expect_status != AdmitAccepted) return;
+    ch.disable_block = block;
+    ch.mirror.disabled();
+    if (!ch.decim) return;
+    admission.rebalance(1'(ch.client), moved);
+    foreach (moved[k]) begin
+      sx_tb_chan mover = null;
+      foreach (chans[j]) if (chans[j].abs == moved[k].chan) mover = chans[j];
+      if (mover == null) begin
+        sx_tb_log::error($sformatf(
+                         "rebalance moves channel %0d, unknown to the bench", moved[k].chan));
+        continue;
+      end
+      mover.move_block.push_back(block);
+      mover.move_phase.push_back(moved[k].to);
+      mover.phase = moved[k].to;
+      moves++;
+      sx_tb_log::info($sformatf(
+                      "%s moves from phase %0d to %0d in block %0d",
+                      mover.name,
+                      moved[k].from,
+                      moved[k].to,
+                      block
+                      ));
+    end
   endtask
 
   // Plans, programs and enables the channels of specs in order; satellites
@@ -493,7 +560,7 @@ class sx_tb_env;
       sx_ref_channel model = new(ch.abs, 1'(ch.client));
       int live = 0;
       ch.clear_prediction();
-      if (!ch.enabled) continue;
+      if (!ch.enabled && ch.disable_block < 0) continue;
       model.code_words_owned = code_words(ch.client);
       foreach (ch.setup_offset[k])
       void'(model.write_reg(page_word(ch.setup_offset[k]), ch.setup_data[k]));
@@ -507,8 +574,10 @@ class sx_tb_env;
           void'(model.write_reg(page_word(ch.live_offset[live]), ch.live_data[live]));
           live++;
         end
+        // A disable can meet the round of the block before it either way
+        if (ch.disable_block >= 0 && b >= ch.disable_block) break;
         if (!samples.readable(b)) continue;
-        if (ch.decim && int'(b % 4) != ch.phase) continue;
+        if (ch.decim && int'(b % 4) != ch.phase_at(b)) continue;
         prior = model.nco;
         was_first = model.first_visit;
         boundary = was_first ? -1 : boundary_of(prior, model.ctl, model.cfg, b);
@@ -525,7 +594,9 @@ class sx_tb_env;
           ch.expected_block.push_back(b);
           ch.expected_last.push_back(last);
         end
-        if (b <= must_block) ch.must_count = ch.expected.size();
+        if (b <= must_block && (ch.disable_block < 0 || b < ch.disable_block - 1)) begin
+          ch.must_count = ch.expected.size();
+        end
       end
     end
   endfunction
@@ -626,6 +697,11 @@ class sx_tb_env;
       dumps_compared++;
       if (!ch.expected[at].d.invalid) dumps_valid++;
       if (ch.expected[at].d.span) dumps_span++;
+      if (check_latency && !ch.expected[at].d.invalid && (ch.expected_last[at] < 0 || fe.cycle_of(
+              ch.expected_last[at]
+          ) < 0)) begin
+        latency_unmeasured++;
+      end
       if (check_latency && ch.expected_last[at] >= 0 && !ch.expected[at].d.invalid) begin
         longint cycle = fe.cycle_of(ch.expected_last[at]);
         longint latency;
@@ -727,6 +803,9 @@ class sx_tb_env;
              dumps_compared, dumps_valid, dumps_span, events_compared, latency_checked);
     $display("  worst dump latency: full rate %0d cycles, decimated %0d cycles", latency_max[0],
              latency_max[1]);
+    if (latency_unmeasured > 0) begin
+      $display("  %0d valid dumps without a latency measurement", latency_unmeasured);
+    end
     if (tracking_records > 0) $display("  %0d tracking records ignored", tracking_records);
     if (sx_tb_tick_check::records == 0) begin
       $display("  tick invariant: no tick records arrived, the check ran on none (vacuous)");

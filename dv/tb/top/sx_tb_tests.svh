@@ -833,6 +833,270 @@ class sx_tb_test_ring_window extends sx_tb_test;
   endfunction
 endclass
 
+// Exactly 94 units over both clients, full-rate and decimated channels with
+// 1 ms dumps whose epochs end close together, so each millisecond a burst of
+// dumps meets in a few rounds. Every valid dump is checked for latency.
+class sx_tb_test_full_load extends sx_tb_test;
+  real run_time = 3.0;
+  int full_count[2] = '{44, 42};
+  int decim_count[2] = '{12, 20};
+  sx_tb_chan chans[$];
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  function sx_tb_chan_spec load_spec(bit decim);
+    sx_tb_chan_spec s;
+    bit boc = !decim && env.rng.flip();
+    real doppler = real'(env.rng.below(8001)) - 4000.0;
+    real code_phase = 200.0 + 0.25 * real'(env.rng.below(16));
+    s = spec(boc, decim, 1023, 1023, 2 + int'(env.rng.below(3)), doppler, code_phase);
+    s.add_satellite = 1'b0;
+    return s;
+  endfunction
+
+  virtual task run();
+    int clients[$];
+    int rels[$];
+    bit [31:0] cost;
+    build(SigRandom);
+
+    // Decimated channels spread through each client's range
+    for (int c = 0; c < 2; c++) begin
+      int total = full_count[c] + decim_count[c];
+      for (int k = 0; k < total; k++) begin
+        bit decim = (k + 1) * decim_count[c] / total != k * decim_count[c] / total;
+        env.add_spec(load_spec(decim));
+        clients.push_back(c);
+        rels.push_back(k);
+      end
+    end
+    boot();
+
+    // Each channel is enabled right after its page, so its start block is near
+    foreach (env.specs[k]) begin
+      sx_tb_chan ch;
+      env.program_channel(clients[k], rels[k], env.specs[k], env.sats[k], ch, 6);
+      env.enable_channel(ch);
+      chans.push_back(ch);
+    end
+    for (int c = 0; c < 2; c++) begin
+      env.bus[c].rd(AddrCost, cost);
+      sx_tb_log::check("quota charged", cost == 32'(env.admission.cost[c]) && cost == 188,
+                       $sformatf("client %0d COST %0d, model %0d", c, cost, env.admission.cost[c]));
+    end
+    sx_tb_log::info($sformatf(
+                    "%0d channels enabled, %0d quarter units, block %0d",
+                    chans.size(),
+                    env.admission.cost[0] + env.admission.cost[1],
+                    env.fe.block_now()
+                    ));
+
+    run_ms(run_time);
+    env.finish();
+  endtask
+
+  virtual function bit reached();
+    bit ok = 1'b1;
+    int phases[2][4];
+    ok &= env.admission.cost[0] + env.admission.cost[1] == int'(TotalQuarters);
+    sx_tb_log::check("full load admitted", ok, $sformatf(
+                     "%0d quarter units admitted", env.admission.cost[0] + env.admission.cost[1]));
+    foreach (phases[c, p]) phases[c][p] = 0;
+    foreach (chans[k]) begin
+      ok &= chans[k].enabled && valid_dumps(chans[k], 2);
+      if (chans[k].decim) phases[chans[k].client][chans[k].phase]++;
+    end
+    foreach (phases[c, p]) begin
+      sx_tb_log::check("every phase loaded", phases[c][p] > 0, $sformatf(
+                       "client %0d phase %0d holds no decimated channel", c, p));
+      ok &= phases[c][p] > 0;
+    end
+    sx_tb_log::check("every valid dump timed",
+                     env.latency_unmeasured == 0 && env.latency_checked == env.dumps_valid,
+                     $sformatf(
+                     "%0d of %0d valid dumps timed, %0d without a measurement",
+                     env.latency_checked,
+                     env.dumps_valid,
+                     env.latency_unmeasured
+                     ));
+    ok &= env.latency_unmeasured == 0 && env.latency_checked == env.dumps_valid;
+    return ok;
+  endfunction
+endclass
+
+// Client 0 holds 32 decimated channels, eight in each phase, and 39
+// full-rate ones. It disables the 24 decimated channels that started in
+// phases 0 to 2 and spends the freed units on full-rate channels, one
+// enable after every fourth disable, which is the disable that moves a
+// channel. Client 1 tracks at its full quota throughout, so the block stays
+// at 94 units apart from the few blocks between a disable and its enable.
+class sx_tb_test_churn extends sx_tb_test;
+  int chan_split = 78;
+  int full_count[2] = '{39, 46};
+  int decim_count[2] = '{32, 4};
+  int extra_count = 7;
+  sx_tb_chan chans[$];
+  sx_tb_chan extra[$];
+  int refused;
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  function sx_tb_chan_spec churn_spec(bit decim);
+    sx_tb_chan_spec s;
+    bit boc = !decim && env.rng.flip();
+    real doppler = real'(env.rng.below(8001)) - 4000.0;
+    real code_phase = 500.0 + 0.25 * real'(env.rng.below(16));
+    s = spec(boc, decim, 1023, 1023, 2 + int'(env.rng.below(3)), doppler, code_phase);
+    s.add_satellite = 1'b0;
+    return s;
+  endfunction
+
+  virtual task run();
+    int clients[$];
+    int rels[$];
+    sx_tb_chan leaving[3][$];
+    int order = 0;
+    build(SigRandom);
+    env.start();
+    env.power_on();
+    check_ids();
+    env.lock_partition(chan_split, 188, 188);
+    env.open_rings();
+    for (int c = 0; c < 2; c++) env.bus[c].wr(AddrIrqEnable, 32'h3F);
+    env.start_readers();
+
+    for (int c = 0; c < 2; c++) begin
+      int total = full_count[c] + decim_count[c];
+      for (int k = 0; k < total; k++) begin
+        bit decim = (k + 1) * decim_count[c] / total != k * decim_count[c] / total;
+        env.add_spec(churn_spec(decim));
+        clients.push_back(c);
+        rels.push_back(k);
+      end
+    end
+    for (int k = 0; k < extra_count; k++) begin
+      env.add_spec(churn_spec(1'b0));
+      clients.push_back(0);
+      rels.push_back(full_count[0] + decim_count[0] + k);
+    end
+
+    foreach (rels[k]) begin
+      sx_tb_chan ch;
+      if (k >= rels.size() - extra_count) break;
+      env.program_channel(clients[k], rels[k], env.specs[k], env.sats[k], ch, 6);
+      env.enable_channel(ch);
+      chans.push_back(ch);
+    end
+    sx_tb_log::info($sformatf(
+                    "%0d channels enabled, %0d quarter units, block %0d",
+                    chans.size(),
+                    env.admission.cost[0] + env.admission.cost[1],
+                    env.fe.block_now()
+                    ));
+
+    run_ms(1.0);
+
+    // The new channels are paged before the churn and start after it
+    for (int k = rels.size() - extra_count; k < rels.size(); k++) begin
+      sx_tb_chan ch;
+      env.program_channel(clients[k], rels[k], env.specs[k], env.sats[k], ch, 40);
+      extra.push_back(ch);
+    end
+
+    // Bulk disable, phases taken in turn
+    foreach (chans[k]) begin
+      if (chans[k].client == 0 && chans[k].decim && chans[k].phase < 3) begin
+        leaving[chans[k].phase].push_back(chans[k]);
+      end
+    end
+    for (int k = 0; k < 8; k++) begin
+      for (int p = 0; p < 3; p++) begin
+        if (k >= leaving[p].size()) continue;
+        env.timed_disable(leaving[p][k]);
+        order++;
+        if (order % 4 == 0 && order / 4 <= extra.size()) begin
+          env.enable_channel(extra[order/4-1], 1'b1);
+          if (!extra[order/4-1].enabled) refused++;
+        end
+      end
+    end
+
+    // One more than the freed units pay for
+    for (int k = order / 4; k < extra.size(); k++) begin
+      env.enable_channel(extra[k], 1'b1);
+      if (!extra[k].enabled) refused++;
+    end
+    sx_tb_log::info($sformatf(
+                    "churn done in block %0d: %0d moves, %0d busy answers, %0d refused",
+                    env.fe.block_now(),
+                    env.moves,
+                    env.enable_busy,
+                    refused
+                    ));
+    check_phases();
+
+    run_ms(2.5);
+    env.finish();
+  endtask
+
+  // STATE shows every enabled decimated channel in the phase the bench expects
+  task check_phases();
+    foreach (chans[k]) begin
+      bit [31:0] state;
+      if (!chans[k].decim || chans[k].disable_block >= 0) continue;
+      env.bus[chans[k].client].rd(page_addr(chans[k].rel, PageState), state);
+      sx_tb_log::check(
+          "phase after rebalance", state[0] && state[7:6] == 2'(chans[k].phase), $sformatf(
+          "%s STATE 0x%02h, expected phase %0d", chans[k].name, state[7:0], chans[k].phase));
+    end
+  endtask
+
+  virtual function bit reached();
+    bit ok = 1'b1;
+    int moved_spans = 0;
+    int moved = 0;
+    int counts[4] = '{0, 0, 0, 0};
+    foreach (chans[k]) begin
+      if (chans[k].client == 0 && chans[k].decim && chans[k].disable_block < 0) begin
+        counts[chans[k].phase]++;
+      end
+      if (chans[k].move_block.size() > 0) begin
+        int spans = 0;
+        moved++;
+        foreach (chans[k].matched[j]) if (chans[k].expected[chans[k].matched[j]].d.span) spans++;
+        if (spans > 0) moved_spans++;
+      end
+      if (chans[k].disable_block < 0) ok &= valid_dumps(chans[k], 2);
+    end
+    foreach (extra[k]) if (extra[k].enabled) ok &= valid_dumps(extra[k], 1);
+    sx_tb_log::check("moves made", moved >= 1 && moved_spans == moved, $sformatf(
+                     "%0d channels moved, %0d of them with a span dump", moved, moved_spans));
+    ok &= moved >= 1 && moved_spans == moved;
+    foreach (counts[p]) begin
+      sx_tb_log::check("phases balanced", counts[p] == 2, $sformatf(
+                       "client 0 phase %0d holds %0d decimated channels", p, counts[p]));
+      ok &= counts[p] == 2;
+    end
+    sx_tb_log::check("freed units spent", refused == 1 && env.admission.cost[0] == 188, $sformatf(
+                     "%0d enables refused, client 0 cost %0d", refused, env.admission.cost[0]));
+    ok &= refused == 1 && env.admission.cost[0] == 188;
+    sx_tb_log::check("every valid dump timed",
+                     env.latency_unmeasured == 0 && env.latency_checked == env.dumps_valid,
+                     $sformatf(
+                     "%0d of %0d valid dumps timed, %0d without a measurement",
+                     env.latency_checked,
+                     env.dumps_valid,
+                     env.latency_unmeasured
+                     ));
+    ok &= env.latency_unmeasured == 0 && env.latency_checked == env.dumps_valid;
+    return ok;
+  endfunction
+endclass
+
 function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint seed);
   case (name)
     "bpsk_boc_e2e": begin
@@ -891,6 +1155,14 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
     end
     "axi_backpressure": begin
       sx_tb_test_backpressure test = new(vifs, seed, name);
+      return test;
+    end
+    "full_load": begin
+      sx_tb_test_full_load test = new(vifs, seed, name);
+      return test;
+    end
+    "churn": begin
+      sx_tb_test_churn test = new(vifs, seed, name);
       return test;
     end
     default: return null;

@@ -29,8 +29,8 @@ part of the block yet.
        A moved channel skips the one to three blocks between its old and new
        groups as a span (epochs flagged invalid), because the engine has no
        short visit yet.
-     - ``sched_unit`` (the churn case, round size asserted at 95). The
-       top-level churn test with latency on every dump is not yet written.
+     - ``sched_unit`` (the churn case, round size asserted at 95) and
+       ``churn`` (latency checked on every dump of both clients).
    * - 2
      - N = 4 with the peak at +0.75 chip sends the discriminator to case 1,
        which outputs 0. N = 2 at +0.6 chip gives the wrong sign.

@@ -64,6 +64,11 @@ reset_core, reset_fe   each reset alone in mid-traffic, with an access or a samp
 random_init            short end-to-end run from a random initial state
 axi_backpressure       heavy random backpressure on the manager, ring wrap
 axi_slverr             an error response halts one client's ring only
+ring_window            a client cannot point its ring into the other's memory window
+full_load              exactly 94 units of full-rate and decimated channels of both
+                       clients, latency of every dump against its target
+churn                  bulk decimated disables and full-rate enables by one client
+                       while the other tracks at full quota, latency on every dump
 =====================  ==========================================================
 
 Invariant checkers
@@ -77,9 +82,11 @@ The scoreboard checks three invariants on every record.
 * All records of one tick carry one sample index. The checker runs on every
   tick record, but the tick issue is not built yet, so it has had no record
   to check. It is not counted as covered.
-* Nothing one client does changes the other's contexts, records or quota. The
-  isolation tests that would exercise this under a flooding client are not
-  written yet.
+* Nothing one client does changes the other's contexts, records or quota.
+  The ``churn``, ``axi_slverr`` and ``ring_window`` tests check the quiet
+  client's records bit-exactly while the other churns, gets error responses or
+  misconfigures its ring. The isolation test under a flooding search client
+  waits for the search engine.
 
 Planted faults
 --------------

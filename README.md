@@ -80,13 +80,19 @@ and slow-corner timing through the OpenROAD flow.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| worst full-rate dump latency, light load | 3,773 cycles | 7,168 | `make test` (multi_round) |
-| worst decimated dump latency, light load | 14,443 cycles | 17,920 | `make test` (epoch_edges) |
+| worst full-rate dump latency at 94 units | 6,498 cycles | 7,168 | `make test` (full_load) |
+| worst decimated dump latency at 94 units | 17,202 cycles | 17,920 | `make test` (full_load) |
+| worst full-rate dump latency, decimated churn | 6,712 cycles | 7,168 | `make test` (churn) |
+| worst decimated dump latency, decimated churn | 16,214 cycles | 17,920 | `make test` (churn) |
 | engine visit interval, back to back | 34 cycles | 36 | `make test` (corr_unit) |
+| engine preparation latency, worst | 39 cycles | | `make test` (corr_prep_unit) |
+| planted faults | 15 killed, 2 proved equivalent, 1 waived of 18 | all | `make mutants` |
 
-The latencies run from the ring write of an epoch's last sample to the OKAY
-response of its record's burst. The figures at the full 94 units are not
-measured yet.
+The latencies run from the front-end edge that delivers an epoch's last
+sample to the OKAY response of its record's burst, so they are slightly above
+the latency from the ring write. The full-load figures are without the search
+engine, which is not built. The decimated margin is small, about 4% of the
+target.
 
 The first synthesis (`make synth`, Yosys and OpenSTA on ASAP7 at the slow
 corner, before placement) ran on an earlier revision of this release, before
@@ -109,13 +115,13 @@ one gate drives to all 128 tiles. The current tree has not been synthesized.
   three blocks between its old and new groups as a span, so its epochs there
   are flagged invalid and those samples enter no epoch. The planned short
   visit needs an engine change.
-- Timing is not met: the code memory's write enable, address and data fan out
-  from one gate to 128 small macros (-605 ps in the first synthesis). The
-  request must be registered after arbitration and the memory built from
-  fewer, larger macros.
+- Timing is not shown to be met. The first synthesis failed by 605 ps on the
+  code memory's fan-out to 128 small macros. The request is now registered
+  after arbitration and the memory built from 16 larger macros, but the design
+  has not been synthesized again since.
 - The design is large for its function. The scheduler keeps its
   configuration and control stores in flops (about 46,000), and the port's
   record FIFOs take about 8,000 more.
-- The full-load latency test at 94 units, the top-level churn test and the
-  isolation test under a flooding client are not written.
+- The full-load test runs without the search engine, and the isolation test
+  under a flooding search client is not written.
 - No coverage figure and no formal proof exist yet.

@@ -238,9 +238,11 @@ def run(args):
         if outcome == "survived" and mutant in waivers:
             results[mutant] = "waived"
             print("%s waived: %s" % (mutant, waivers[mutant]))
-    killed = sum(1 for outcome in results.values() if outcome in ("killed", "equivalent", "waived"))
-    failed = len(results) - killed
-    print("mutants: %d killed, %d not killed" % (killed, failed))
+    counts = {kind: sum(1 for outcome in results.values() if outcome == kind)
+              for kind in ("killed", "equivalent", "waived")}
+    failed = len(results) - sum(counts.values())
+    print("mutants: %d killed, %d proved equivalent, %d waived, %d not killed"
+          % (counts["killed"], counts["equivalent"], counts["waived"], failed))
     return 0 if failed == 0 and results else 1
 
 

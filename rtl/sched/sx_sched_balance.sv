@@ -28,11 +28,6 @@ module sx_sched_balance
     output logic  [     PhaseW-1:0]                  move_to_o
 );
 
-  localparam int unsigned GroupW = 8;
-  localparam int unsigned NumGroups = NumChannels / GroupW;
-  localparam int unsigned GroupIndexW = $clog2(NumGroups);
-  localparam int unsigned MemberW = $clog2(GroupW);
-
   typedef logic [PhaseW-1:0] phase_t;
   typedef logic [PhaseCountW-1:0] phase_count_t;
 
@@ -43,28 +38,6 @@ module sx_sched_balance
     BalanceSelect = 3'd3,
     BalanceMove   = 3'd4
   } balance_state_e;
-
-  function automatic logic [MemberW-1:0] lowest_member(logic [GroupW-1:0] bits);
-    logic [MemberW-1:0] index;
-    index = '0;
-    for (int i = GroupW - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = MemberW'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [GroupIndexW-1:0] lowest_group(logic [NumGroups-1:0] bits);
-    logic [GroupIndexW-1:0] index;
-    index = '0;
-    for (int i = NumGroups - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = GroupIndexW'(i);
-      end
-    end
-    return index;
-  endfunction
 
   balance_state_e state_q;
   balance_state_e state_d;

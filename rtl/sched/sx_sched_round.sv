@@ -41,34 +41,8 @@ module sx_sched_round
 );
 
   localparam int unsigned PostDepth = 4;
-  localparam int unsigned GroupW = 8;
-  localparam int unsigned NumGroups = NumChannels / GroupW;
-  localparam int unsigned GroupIndexW = $clog2(NumGroups);
-  localparam int unsigned MemberW = $clog2(GroupW);
 
   typedef logic [NumChannels-1:0] chan_mask_t;
-
-  function automatic logic [MemberW-1:0] lowest_member(logic [GroupW-1:0] bits);
-    logic [MemberW-1:0] index;
-    index = '0;
-    for (int i = GroupW - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = MemberW'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [GroupIndexW-1:0] lowest_group(logic [NumGroups-1:0] bits);
-    logic [GroupIndexW-1:0] index;
-    index = '0;
-    for (int i = NumGroups - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = GroupIndexW'(i);
-      end
-    end
-    return index;
-  endfunction
 
   // Post queue
   logic post_ready;

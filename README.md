@@ -94,14 +94,21 @@ the latency from the ring write. The full-load figures are without the search
 engine, which is not built. The decimated margin is small, about 4% of the
 target.
 
-The first synthesis (`make synth`, Yosys and OpenSTA on ASAP7 at the slow
-corner, before placement) ran on an earlier revision of this release, before
-the memory windows and the phase rebalancing were added. It gave 413,549
-standard cells (77,996 flip-flops), 146 macros (128 fakeram7_256x32 for the
-code memory, 12 fakeram7_128x64 for the NCO state, 6 fakeregfile_128x64 for
-the rings) and a worst setup slack of -605 ps against the 1,745.6 ps core
-period. All failing endpoints are the write enable of the code memory, which
-one gate drives to all 128 tiles. The current tree has not been synthesized.
+`make synth` (Yosys and OpenSTA on ASAP7 at the slow corner, before
+placement, so without wire delay and after driver sizing only) gives:
+
+| figure | value | target |
+|---|---|---|
+| standard cells | 412,446 | |
+| macros | 16 fakeram7_2048x39 (code memory), 12 fakeram7_128x64 (NCO state), 6 fakeregfile_128x64 (rings) | |
+| worst setup slack, core clock | +33.4 ps | >= 0 at 1,745.6 ps |
+| worst hold slack, fast corner, ideal clocks | -2.0 ps | fixed after clock tree synthesis |
+
+It ran on the release's RTL before a last change that only moved two
+priority-encoder functions into the scheduler package. The paths with the
+least slack are the engine's issue pointer into the lane sign registers and
+the scheduler's phase counts. An earlier run, before the code memory request
+was registered and the memory rebuilt from 16 larger macros, failed by 605 ps.
 
 ## Known issues
 
@@ -115,10 +122,8 @@ one gate drives to all 128 tiles. The current tree has not been synthesized.
   three blocks between its old and new groups as a span, so its epochs there
   are flagged invalid and those samples enter no epoch. The planned short
   visit needs an engine change.
-- Timing is not shown to be met. The first synthesis failed by 605 ps on the
-  code memory's fan-out to 128 small macros. The request is now registered
-  after arbitration and the memory built from 16 larger macros, but the design
-  has not been synthesized again since.
+- Timing is met only before placement, with 33 ps of margin and no wire
+  delay. No layout has been run.
 - The design is large for its function. The scheduler keeps its
   configuration and control stores in flops (about 46,000), and the port's
   record FIFOs take about 8,000 more.

@@ -2,4 +2,5 @@ rtl/port/sx_port_pkg.sv
 rtl/port/sx_port_regs.sv
 rtl/port/sx_port_rec.sv
 rtl/port/sx_port_axi.sv
+rtl/port/sx_port_arb.sv
 rtl/port/sx_port.sv

@@ -230,94 +230,49 @@ module sx_port
   end
 
   // Host lane of the command port
-  logic cmd_valid_q;
-  cmd_t cmd_q;
-  logic cmd_wait_q;
-  logic cmd_owner_q;
-  logic cmd_pick;
+  logic cmd_owner;
+  logic code_owner;
 
-  assign cmd_pick = cmd_req[!cmd_owner_q] ? !cmd_owner_q : cmd_owner_q;
-
-  always_comb begin
-    cmd_grant = '0;
-    rsp_route = '0;
-    if (!cmd_valid_q && !cmd_wait_q && cmd_req != '0) begin
-      cmd_grant[cmd_pick] = 1'b1;
-    end
-    rsp_route[cmd_owner_q] = rsp_valid_i && rsp_i.src == SrcHost;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_valid_q <= 1'b0;
-      cmd_q <= '0;
-      cmd_wait_q <= 1'b0;
-      cmd_owner_q <= 1'b1;
-    end else begin
-      if (cmd_grant != '0) begin
-        cmd_valid_q <= 1'b1;
-        cmd_q <= cmd_req_data[cmd_pick];
-        cmd_owner_q <= cmd_pick;
-      end else if (cmd_valid_q && cmd_ready_i) begin
-        cmd_valid_q <= 1'b0;
-        cmd_wait_q  <= 1'b1;
-      end else if (rsp_route != '0) begin
-        cmd_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  assign cmd_valid_o = cmd_valid_q;
-  assign cmd_o = cmd_q;
+  sx_port_arb #(
+      .Width($bits(cmd_t))
+  ) u_cmd_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (cmd_req),
+      .data_i     (cmd_req_data),
+      .grant_o    (cmd_grant),
+      .valid_o    (cmd_valid_o),
+      .ready_i    (cmd_ready_i),
+      .data_o     (cmd_o),
+      .rsp_valid_i(rsp_valid_i && rsp_i.src == SrcHost),
+      .rsp_route_o(rsp_route),
+      .owner_o    (cmd_owner)
+  );
 
   // Code memory host port
-  logic code_valid_q;
-  logic code_we_q;
-  logic [CodeAddrW-1:0] code_addr_q;
-  logic [CodeWordW-1:0] code_wdata_q;
-  logic code_wait_q;
-  logic code_owner_q;
-  logic code_pick;
+  localparam int unsigned CodeReqW = 1 + CodeAddrW + CodeWordW;
 
-  assign code_pick = code_req[!code_owner_q] ? !code_owner_q : code_owner_q;
+  logic [NumClients-1:0][CodeReqW-1:0] code_req_data;
 
-  always_comb begin
-    code_grant = '0;
-    code_route = '0;
-    if (!code_valid_q && !code_wait_q && code_req != '0) begin
-      code_grant[code_pick] = 1'b1;
-    end
-    code_route[code_owner_q] = code_rsp_valid_i;
+  for (genvar c = 0; c < NumClients; c++) begin : g_code_req
+    assign code_req_data[c] = {code_req_we[c], code_req_addr[c], code_req_wdata[c]};
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      code_valid_q <= 1'b0;
-      code_we_q <= 1'b0;
-      code_addr_q <= '0;
-      code_wdata_q <= '0;
-      code_wait_q <= 1'b0;
-      code_owner_q <= 1'b1;
-    end else begin
-      if (code_grant != '0) begin
-        code_valid_q <= 1'b1;
-        code_we_q <= code_req_we[code_pick];
-        code_addr_q <= code_req_addr[code_pick];
-        code_wdata_q <= code_req_wdata[code_pick];
-        code_owner_q <= code_pick;
-      end else if (code_valid_q && code_req_ready_i) begin
-        code_valid_q <= 1'b0;
-        code_wait_q  <= 1'b1;
-      end else if (code_rsp_valid_i) begin
-        code_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  assign code_req_valid_o = code_valid_q;
-  assign code_req_we_o = code_we_q;
-  assign code_req_addr_o = code_addr_q;
-  assign code_req_wdata_o = code_wdata_q;
+  sx_port_arb #(
+      .Width(CodeReqW)
+  ) u_code_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (code_req),
+      .data_i     (code_req_data),
+      .grant_o    (code_grant),
+      .valid_o    (code_req_valid_o),
+      .ready_i    (code_req_ready_i),
+      .data_o     ({code_req_we_o, code_req_addr_o, code_req_wdata_o}),
+      .rsp_valid_i(code_rsp_valid_i),
+      .rsp_route_o(code_route),
+      .owner_o    (code_owner)
+  );
 
   // Records
   logic [NumClients-1:0] accept;
@@ -404,19 +359,14 @@ module sx_port
   end
 
   // Lanes and isolation
-  `SX_ASSERT(CmdHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
   `SX_ASSERT(CmdFromHost, cmd_valid_o |-> cmd_o.src == SrcHost)
   `SX_ASSERT(
       CmdChannelOwned,
       cmd_valid_o && part_q.part.locked |-> cmd_o.client == ({1'b0, cmd_o.chan} >= part_q.part.chan_split))
-  `SX_ASSERT(ResponseExpected, rsp_valid_i |-> cmd_wait_q)
   `SX_ASSERT(ResponseFromHostLane, rsp_valid_i |-> rsp_i.src == SrcHost)
-  `SX_ASSERT(CodeHeld, code_req_valid_o && !code_req_ready_i |=> code_req_valid_o && $stable
-                       ({code_req_we_o, code_req_addr_o, code_req_wdata_o}))
-  `SX_ASSERT(CodeResponseExpected, code_rsp_valid_i |-> code_wait_q)
-  `SX_ASSERT(
-      CodeWordOwned,
-      code_req_valid_o |-> code_owner_q == ({1'b0, code_req_addr_o} >= part_q.part.code_split))
+  `SX_ASSERT(CmdFromOwner, cmd_valid_o |-> cmd_o.client == cmd_owner)
+  `SX_ASSERT(CodeWordOwned,
+             code_req_valid_o |-> code_owner == ({1'b0, code_req_addr_o} >= part_q.part.code_split))
   `SX_ASSERT(DumpChannelOwned,
              dump_valid_i |-> dump_i.client == ({1'b0, dump_i.chan} >= part_q.part.chan_split))
   `SX_ASSERT(

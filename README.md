@@ -104,8 +104,9 @@ placement, so without wire delay and after driver sizing only) gives:
 | worst setup slack, core clock | +33.4 ps | >= 0 at 1,745.6 ps |
 | worst hold slack, fast corner, ideal clocks | -2.0 ps | fixed after clock tree synthesis |
 
-It ran on the release's RTL before a last change that only moved two
-priority-encoder functions into the scheduler package. The paths with the
+It ran on the release's RTL before two last changes that only restructure
+code: two priority-encoder functions moved into the scheduler package, and the
+two copies of the port's request arbiter replaced by one module. The paths with the
 least slack are the engine's issue pointer into the lane sign registers and
 the scheduler's phase counts. An earlier run, before the code memory request
 was registered and the memory rebuilt from 16 larger macros, failed by 605 ps.

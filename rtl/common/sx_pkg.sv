@@ -121,6 +121,27 @@ package sx_pkg;
     sample_index_t index;
   } snap_tap_t;
 
+  // Loop control word (channel register LOOP), live
+  typedef struct packed {
+    logic [3:0] reserved;
+    logic [7:0] lol_limit;
+    logic [5:0] cn0_len_m1;
+    logic [5:0] eps;
+    logic [3:0] rec_every_m1;
+    logic       trk_rec;
+    logic       fll;
+    logic       third;
+    logic       closed;
+  } loop_word_t;
+
+  // Loop bandwidths (channel register LOOP_BW), live
+  typedef struct packed {
+    logic [1:0] reserved;
+    logic [9:0] dll_bw;
+    logic [9:0] fll_bw;
+    logic [9:0] pll_bw;
+  } loop_bw_t;
+
   // Channel configuration, structural except where marked live
   typedef struct packed {
     logic                  boc;
@@ -142,7 +163,20 @@ package sx_pkg;
     logic [4:0]            coh_k;
     logic [4:0]            coh_offset;
     logic                  rec_raw;
+    loop_word_t            loop;
+    loop_bw_t              loop_bw;
   } cfg_t;
+
+  // Tracking settings that travel with each dump to the discriminator and loop
+  typedef struct packed {
+    logic             boc;
+    logic             pilot;
+    logic [ChipW-1:0] dump_len_m1;
+    logic [4:0]       coh_k;
+    logic [4:0]       coh_offset;
+    loop_word_t       loop;
+    loop_bw_t         loop_bw;
+  } trk_cfg_t;
 
   // Commanded words; carrier frequency and slew each act once per command number
   typedef struct packed {
@@ -217,6 +251,7 @@ package sx_pkg;
     logic [ChipW-1:0]            dump_len_m1;
     logic [TapsW-1:0]            taps_n;
     logic                        rec_raw;
+    trk_cfg_t                    trk;
     logic signed [CarrRateW-1:0] carr_rate;
     logic [CarrPhaseW-1:0]       carr_step;
     logic [CodeFracW-1:0]        code_step;
@@ -240,6 +275,7 @@ package sx_pkg;
     logic                span;
     logic [15:0]         skipped;
     logic                rec_raw;
+    trk_cfg_t            trk;
     corr_t [NumCorr-1:0] corr;
   } dump_t;
 
@@ -294,6 +330,8 @@ package sx_pkg;
     RegInitCarr = 6'h07,
     RegStart    = 6'h08,
     RegTrack    = 6'h10,
+    RegLoop     = 6'h11,
+    RegLoopBw   = 6'h12,
     RegFreqLo   = 6'h20,
     RegFreqHi   = 6'h21,
     RegRate     = 6'h22,
@@ -342,5 +380,94 @@ package sx_pkg;
     logic [RecordW-1:0] data;
     logic               client;
   } record_t;
+
+  // Shared divider, unsigned; a zero divisor or an overflow gives all ones
+  localparam int unsigned DivNumW = 48;
+  localparam int unsigned DivDenW = 32;
+  localparam int unsigned DivQuotW = 32;
+
+  typedef struct packed {
+    logic [DivNumW-1:0] num;
+    logic [DivDenW-1:0] den;
+  } div_req_t;
+
+  // Discriminator to loop engine: one finished coherent interval
+  localparam int unsigned CohW = AccW + 5;
+  localparam int unsigned EnvW = CohW;
+
+  typedef struct packed {
+    chan_t                   chan;
+    logic                    client;
+    gen_t                    gen;
+    logic [EpochW-1:0]       epoch;
+    logic                    invalid;
+    logic                    saturated;
+    logic                    first;
+    trk_cfg_t                trk;
+    logic [TapsW-1:0]        taps_n;
+    logic signed [CohW-1:0]  prompt_i;
+    logic signed [CohW-1:0]  prompt_q;
+    logic signed [CohW-1:0]  data_i;
+    logic signed [CohW-1:0]  data_q;
+    logic [EnvW-1:0]         peak_env;
+    logic [3:0]              code_case;
+    logic signed [15:0]      code_err;
+    logic signed [15:0]      phase_err;
+    logic                    freq_valid;
+    logic signed [15:0]      freq_err;
+  } disc_out_t;
+
+  // Search jobs, as the port hands them over with global code and channel
+  localparam int unsigned SearchSlots = 8;
+  localparam int unsigned SearchSlotW = $clog2(SearchSlots);
+
+  typedef struct packed {
+    logic [CodeAddrW-1:0]  code_base;
+    logic [ChipW-1:0]      code_len_m1;
+    logic                  boc;
+    logic [CodeRateW-1:0]  code_rate;
+    logic [15:0]           start_phase;
+    logic [10:0]           phases_m1;
+    logic [7:0]            step;
+    logic [5:0]            bins_m1;
+    logic signed [31:0]    center_hz;
+    logic [15:0]           spacing_hz;
+    logic [2:0]            noncoh_m1;
+    logic [15:0]           threshold;
+    logic                  fine;
+    logic                  reuse;
+    logic                  handover;
+    chan_t                 handover_chan;
+  } srch_job_t;
+
+  typedef enum logic [1:0] {
+    SrchSubmit = 2'd0,
+    SrchCancel = 2'd1
+  } srch_op_e;
+
+  typedef struct packed {
+    logic             client;
+    srch_op_e         op;
+    logic [SearchSlotW-1:0] slot;
+    srch_job_t        job;
+  } srch_req_t;
+
+  typedef enum logic [1:0] {
+    JobAccepted  = 2'd0,
+    JobQueueFull = 2'd1,
+    JobNoSuchJob = 2'd2
+  } job_status_e;
+
+  typedef struct packed {
+    job_status_e      status;
+    logic [SearchSlotW-1:0] slot;
+  } srch_rsp_t;
+
+  // Measurement tick of one client
+  typedef struct packed {
+    logic          enable;
+    sample_index_t start;
+    logic [31:0]   period;
+  } tick_cfg_t;
 
 endpackage

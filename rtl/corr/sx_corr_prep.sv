@@ -306,6 +306,19 @@ module sx_corr_prep
     endcase
   end
 
+  // Tracking settings carried by every dump
+  trk_cfg_t visit_trk;
+
+  always_comb begin
+    visit_trk.boc = visit_q.cfg.boc;
+    visit_trk.pilot = visit_q.cfg.pilot;
+    visit_trk.dump_len_m1 = visit_q.cfg.dump_len_m1;
+    visit_trk.coh_k = visit_q.cfg.coh_k;
+    visit_trk.coh_offset = visit_q.cfg.coh_offset;
+    visit_trk.loop = visit_q.cfg.loop;
+    visit_trk.loop_bw = visit_q.cfg.loop_bw;
+  end
+
   // Span dump, from the epoch in progress before this step
   always_comb begin
     logic [CrossedW-1:0] skipped_wide;
@@ -322,6 +335,7 @@ module sx_corr_prep
     dump_d.span = 1'b1;
     dump_d.skipped = skipped_wide[CrossedW-1:SkippedW] != '0 ? '1 : SkippedW'(skipped_wide);
     dump_d.rec_raw = visit_q.cfg.rec_raw;
+    dump_d.trk = visit_trk;
     dump_d.corr = report_taps(nco.acc, nco.taps_n);
   end
 
@@ -462,6 +476,7 @@ module sx_corr_prep
     prep_d.dump_len_m1 = visit_q.cfg.dump_len_m1;
     prep_d.taps_n = visit_q.cfg.taps_n;
     prep_d.rec_raw = visit_q.cfg.rec_raw;
+    prep_d.trk = visit_trk;
     prep_d.carr_rate = visit_q.ctl.carr_rate;
     prep_d.carr_step = visit_q.cfg.decim ? nco.carr_freq[45:14] : nco.carr_freq[47:16];
     prep_d.code_step = CodeFracW'(code_rate) << (visit_q.cfg.decim ? 2 : 0);

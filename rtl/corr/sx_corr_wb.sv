@@ -154,6 +154,7 @@ module sx_corr_wb
         span: state.epoch_span,
         skipped: state.skipped,
         rec_raw: visit_i.rec_raw,
+        trk: visit_i.trk,
         corr: reported_taps(old_acc_i, state.taps_n)
     };
   end

@@ -161,6 +161,8 @@ module sx_sched_ctx
     cfg_o.coh_k = bank_rdata[BankTrack][7:3];
     cfg_o.rec_raw = bank_rdata[BankTrack][8];
     cfg_o.coh_offset = bank_rdata[BankTrack][13:9];
+    cfg_o.loop = '0;
+    cfg_o.loop_bw = '0;
 
     ctl_o = '0;
     ctl_o.carr_freq[31:0] = bank_rdata[BankFreqLo][31:0];

@@ -113,7 +113,7 @@ package sx_sched_pkg;
   function automatic reg_t reg_image(bank_e bank, cfg_t cfg, ctl_t ctl);
     reg_t value;
     logic unused_numbers;
-    unused_numbers = ^{ctl.carr_cmd, ctl.slew_cmd};
+    unused_numbers = ^{ctl.carr_cmd, ctl.slew_cmd, cfg.loop, cfg.loop_bw};
     value = '0;
     case (bank)
       BankMode:     value[2:0] = {cfg.decim, cfg.pilot, cfg.boc};

@@ -253,6 +253,7 @@ package sx_pkg;
     logic                        rec_raw;
     trk_cfg_t                    trk;
     logic signed [CarrRateW-1:0] carr_rate;
+    logic [CodeRateW-1:0]        code_rate;
     logic [CarrPhaseW-1:0]       carr_step;
     logic [CodeFracW-1:0]        code_step;
     logic [ChipW:0]              chips_to_boundary;
@@ -275,8 +276,10 @@ package sx_pkg;
     logic                span;
     logic [15:0]         skipped;
     logic                rec_raw;
-    trk_cfg_t            trk;
-    corr_t [NumCorr-1:0] corr;
+    trk_cfg_t                    trk;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic [CodeRateW-1:0]        code_rate;
+    corr_t [NumCorr-1:0]         corr;
   } dump_t;
 
   // Engine to tick store: state at the tick sample
@@ -391,7 +394,8 @@ package sx_pkg;
     logic [DivDenW-1:0] den;
   } div_req_t;
 
-  // Discriminator to loop engine: one finished coherent interval
+  // Discriminator to loop engine: one finished coherent interval, with the
+  // running carrier frequency and code rate the engine had at its last dump
   localparam int unsigned CohW = AccW + 5;
   localparam int unsigned EnvW = CohW;
 
@@ -404,6 +408,8 @@ package sx_pkg;
     logic                    saturated;
     logic                    first;
     trk_cfg_t                trk;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic [CodeRateW-1:0]    code_rate;
     logic [TapsW-1:0]        taps_n;
     logic signed [CohW-1:0]  prompt_i;
     logic signed [CohW-1:0]  prompt_q;

@@ -336,6 +336,8 @@ module sx_corr_prep
     dump_d.skipped = skipped_wide[CrossedW-1:SkippedW] != '0 ? '1 : SkippedW'(skipped_wide);
     dump_d.rec_raw = visit_q.cfg.rec_raw;
     dump_d.trk = visit_trk;
+    dump_d.carr_freq = nco.carr_freq;
+    dump_d.code_rate = visit_q.ctl.code_rate;
     dump_d.corr = report_taps(nco.acc, nco.taps_n);
   end
 
@@ -478,6 +480,7 @@ module sx_corr_prep
     prep_d.rec_raw = visit_q.cfg.rec_raw;
     prep_d.trk = visit_trk;
     prep_d.carr_rate = visit_q.ctl.carr_rate;
+    prep_d.code_rate = visit_q.ctl.code_rate;
     prep_d.carr_step = visit_q.cfg.decim ? nco.carr_freq[45:14] : nco.carr_freq[47:16];
     prep_d.code_step = CodeFracW'(code_rate) << (visit_q.cfg.decim ? 2 : 0);
     prep_d.chips_to_boundary = dump_len - LenW'(chip_mod_q);

@@ -155,6 +155,8 @@ module sx_corr_wb
         skipped: state.skipped,
         rec_raw: visit_i.rec_raw,
         trk: visit_i.trk,
+        carr_freq: state.carr_freq,
+        code_rate: visit_i.code_rate,
         corr: reported_taps(old_acc_i, state.taps_n)
     };
   end

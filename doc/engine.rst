@@ -6,7 +6,9 @@ full-rate visit takes the 256 raw samples of one block, and a decimated visit
 takes the 256 decimated samples of four consecutive blocks (a group). Each
 visit runs 32 compute cycles of eight lanes, one channel sample per lane, and
 four more cycles for the context swap, so the engine accepts a new visit at
-least every 36 cycles. The next visit's preparation (span advance, commands, code windows)
+least every 36 cycles. A decimated channel that has just moved to another
+phase makes one short visit of one to three blocks, with 8, 16 or 24 compute
+cycles. The next visit's preparation (span advance, commands, code windows)
 runs while the current visit computes, and the current visit's writeback runs
 after its last compute cycle.
 
@@ -49,7 +51,11 @@ of four raw samples whose indices ``4j .. 4j+3`` are aligned on the sample
 counter, so its I and Q are 6-bit values from -32 to 28. Visit sample ``n``
 (0 to 255) is lane ``n mod 8`` of compute cycle ``floor(n/8)``. For a
 full-rate visit of block ``b`` it is raw sample ``256 b + n``. For a decimated
-visit of the group ``b-3 .. b`` it is decimated sample ``64 (b-3) + n``.
+visit of blocks ``b0 .. b1`` it is decimated sample ``64 b0 + n``.
+
+A visit covers ``K`` blocks and ``M = 256 K / m`` channel samples: ``K = 1`` and
+``M = 256`` at full rate, ``K = 4`` and ``M = 256`` for a decimated group, and
+``K = k`` and ``M = 64 k`` for a short visit of ``k`` blocks.
 
 Carrier NCO
 -----------
@@ -62,9 +68,11 @@ samples in the same units as ``F``.
 The phase step per channel sample is ``S = floor(F * m / 2^16) mod 2^32``,
 that is bits 47 to 16 of the product. Within a visit the frequency is
 constant and the phase of sample ``n`` is ``phi_n = (phi + n * S) mod 2^32``.
-At writeback the phase becomes ``(phi + 256 * S) mod 2^32`` and the frequency
-``F + m * R``, wrapped to 48 bits. So the rate is added once per visit, and
-in raw time a decimated channel ramps at the same rate as a full-rate one.
+At writeback the phase becomes ``(phi + M * S) mod 2^32`` and the frequency
+``F + K * R``, wrapped to 48 bits. So the rate is added once per visit, and
+in raw time a decimated channel ramps at the same rate as a full-rate one. A
+short visit of ``k`` blocks adds ``k/4`` of the decimated step ``4 R``, because
+a whole step would overshoot by ``(4 - k) R``.
 
 The carrier replica is read from a 32-entry table indexed by
 ``k = phi_n[31:27]``. Entry ``k`` is ``cos`` and ``sin`` of
@@ -143,24 +151,29 @@ Epochs and dumps
 An epoch is the run of samples whose unwrapped prompt chip
 ``c0 + floor(r_n / 2^32)`` lies in one interval ``[kD, (k+1)D)``. Because
 ``D`` divides ``L``, every code period end is an epoch boundary. A boundary
-lies before sample ``n`` (``n`` from 1 to 256, where 256 is the first sample
+lies before sample ``n`` (``n`` from 1 to ``M``, where ``M`` is the first sample
 of the next visit) when ``floor((c0 + floor(r_n/2^32)) / D)`` is larger than
 the same expression for ``n - 1``. Samples before the boundary close the old
-epoch, and samples from ``n`` on open the new one. When ``n`` is 256 the whole
+epoch, and samples from ``n`` on open the new one. When ``n`` is ``M`` the whole
 visit belongs to the old epoch, which is still closed and dumped by this
 visit. So an epoch whose last sample is the last sample of a block is dumped
 at once, without waiting for the next visit.
 
 A closed epoch leaves the engine as a dump with the channel, client,
-generation, epoch count ``e0``, its ``N``, its flags and the ten correlator
-pairs. The epoch count then becomes ``e0 + 1``, and the new epoch starts with
-cleared accumulators and flags and takes ``N`` from the visit's configuration.
+generation, the full 32-bit epoch count ``e0``, its ``N``, its flags, its
+skipped count and the ten correlator pairs. The epoch count then becomes
+``e0 + 1``, and the new epoch starts with cleared accumulators, flags and
+skipped count and takes ``N`` from the visit's configuration.
 A live change of ``N`` therefore takes effect at the first boundary of a visit
 that starts after the write, and the dump says which ``N`` it holds.
 
-At writeback the code phase becomes ``T = c0 + floor(r_256 / 2^32)``,
-``c = T mod L``, ``f = r_256 mod 2^32``, and the secondary index advances by
+At writeback the code phase becomes ``T = c0 + floor(r_M / 2^32)``,
+``c = T mod L``, ``f = r_M mod 2^32``, and the secondary index advances by
 one (modulo ``Ls``) when ``T >= L``.
+
+Only compute visits dump, and at most once each, so the discriminator and the
+record path never see more than one dump per visit. The engine asserts this
+on its dump output.
 
 Epoch flags
 -----------
@@ -176,44 +189,54 @@ span                    the epoch overlaps a span
 saturated               an accumulator clamped
 ======================  =====================================================
 
+The skipped count (16 bits, saturating at 65,535) is the number of epochs
+that ended without a dump since the channel's previous dump. Only a dump whose
+epoch overlaps a span can carry a nonzero count, and that dump always has the
+invalid and span flags set. With the full epoch count it tells the owner
+which epochs are missing: a dump of epoch 1,000 with a skipped count of 3
+follows the dump of epoch 996.
+
 Visit steps
 -----------
 
-Each visit names its channel and the last block ``b1`` it covers, and its
-first block is ``b0 = b1`` (full rate) or ``b1 - 3`` (decimated). The NCO
-state holds ``nb``, the first block the channel has not yet consumed. The
+Each visit names its channel, the last block ``b1`` it covers and whether it
+may be short. The NCO state holds ``nb``, the first block the channel has not
+yet consumed. The first block ``b0`` is ``b1`` at full rate and ``b1 - 3`` for a
+decimated group. A short visit uses ``b0 = nb`` instead when ``nb`` lies in
+``b1 - 2 .. b1``, and is an ordinary group otherwise. Block numbers wrap at
+2^32, so every comparison of blocks below is a signed 32-bit difference. The
 engine takes these steps in order.
 
 1. *Init.* When the scheduler marks the visit as the first after an enable,
    the incoming NCO state is ignored and rebuilt from the configuration and
    control words: phase ``init_carr``, frequency ``carr_freq``, code phase
    ``init_chip`` and ``init_frac``, secondary index ``init_sec``, epoch count
-   0, ``nb = start_block``, ``N = taps_n``, cleared accumulators, and both
-   command numbers taken as applied. The invalid flag follows the table above.
-2. *No-op.* Block numbers wrap at 2^32, so ``b0 - nb`` is taken as a signed
-   32-bit difference here and in step 3. If ``b0 < nb`` the visit changes nothing and writes the state
-   back as it is (after step 1). A channel is visited before its start block
-   this way, and a decimated channel whose start block falls inside a group
-   waits for the next group.
+   0, skipped count 0, ``nb = start_block``, ``N = taps_n`` and cleared
+   accumulators. The invalid flag follows the table above. Both pending bits
+   count as consumed, and the slew word is not applied.
+2. *No-op check.* If ``b0 < nb`` the visit correlates nothing. A channel is
+   visited before its start block this way, and a decimated channel whose
+   start block falls inside a group waits for the next group.
 3. *Span.* If ``b0 > nb`` the channel missed ``b0 - nb`` blocks and is
    advanced across them (below).
-4. *Commands.* If the carrier command number differs from the applied one,
-   ``F`` is loaded from ``carr_freq``. If the slew command number differs,
-   the code phase moves by ``slew * 2^16`` in units of 2^-32 chip, modulo
-   ``L``, and the epoch in progress is marked invalid. The secondary index and
-   epoch count are not changed by a slew. Both applied numbers are updated.
-   A write to any other control word changes only that word, so a pending
-   slew or frequency command stays pending across it.
-5. *Void check.* Every block ``b`` from ``b0`` to ``b1`` must be readable:
-   its ring slot holds tag ``b[11:4]``, is not void, and ``b`` lies 1 to 14
-   blocks behind the block being filled. The 14 rather than 15 keeps one
-   block of margin, because the ingest starts overwriting a slot as soon as it
-   enters it and the compute reads the block some cycles after this check.
-   Otherwise the visit computes nothing and advances the channel across
-   ``b0`` to ``b1`` as a span.
-6. *Compute.* Otherwise the samples are correlated as above.
-7. *Writeback.* ``nb = b1 + 1`` (after steps 3 to 6), the phase and frequency
-   are advanced (for a computed visit), and the state is written back.
+4. *Commands.* Except on the init visit, if the carrier pending bit read with
+   the context is set, ``F`` is loaded from ``carr_freq``, and if the slew
+   pending bit is set, the code phase moves by ``slew * 2^16`` in units of
+   2^-32 chip, modulo ``L``, and the epoch in progress is marked invalid. The
+   secondary index and epoch count are not changed by a slew. This step runs
+   on no-op visits as well, because the visit's context read has already
+   cleared the pending bits.
+5. *Void check.* For a visit that is not a no-op, every block ``b`` from
+   ``b0`` to ``b1`` must be readable: its ring slot holds tag ``b[11:4]``, is
+   not void, and ``b`` lies 1 to 14 blocks behind the block being filled. The
+   14 rather than 15 keeps one block of margin, because the ingest starts
+   overwriting a slot as soon as it enters it and the compute reads the block
+   some cycles after this check. Otherwise the visit computes nothing and
+   advances the channel across ``b0`` to ``b1`` as a span.
+6. *Compute.* Otherwise the ``M`` samples are correlated as above.
+7. *Writeback.* Unless the visit was a no-op, ``nb = b1 + 1``. The phase and
+   frequency are advanced for a computed visit, and the state is written
+   back.
 
 Span advance
 ------------
@@ -226,17 +249,43 @@ samples. The advance uses the state before the span:
 * boundaries crossed ``X = floor(T / D) - floor(c0 / D)``
 * phase ``(phi + M * S) mod 2^32`` and frequency ``F + K * R`` wrapped to 48 bits
 
-When ``X = 0`` the epoch in progress is marked invalid and span, and nothing is
-dumped. When ``X >= 1`` the epoch in progress is dumped at once with the
-invalid and span flags and with ``skipped = min(X - 1, 65535)``, the number of
-epochs that lay wholly inside the span. The epoch count becomes ``e0 + X``.
-The new epoch starts with cleared accumulators and is marked invalid and span,
-unless the span ended exactly on its boundary (``c mod D = 0`` and ``f = 0``).
+A span advance dumps nothing. When ``X = 0`` the epoch in progress simply
+continues with the invalid and span flags set. When ``X >= 1`` the epoch in
+progress and the ``X - 1`` epochs that lay wholly inside the span are
+dropped: the skipped count grows by ``X`` (saturating), the epoch count
+becomes ``e0 + X``, and the new epoch starts with cleared accumulators and
+saturated flag and takes ``N`` from the configuration. Either way the epoch
+in progress after the span has the invalid and span flags set, even when the
+span ended exactly on its boundary, so the next dump of the channel carries
+the skipped count with both flags.
 
-A visit can therefore produce two dumps: one from its span advance and one
-from its own epoch boundary. They leave the engine at least 32 cycles apart.
-The advance uses multiplies and a modulo reducer in the preparation stage, so
-a span of any length adds no engine cycles.
+For example, a gap of three blocks that begins in epoch 40 of a channel and
+ends in its epoch 41 gives ``X = 1``. The channel dumps nothing for epoch 40,
+and its next dump is epoch 41 with the invalid and span flags and a skipped
+count of 1.
+
+A void visit is advanced the same way across its own blocks. The advance uses
+multiplies and a modulo reducer in the preparation stage, so a span of any
+length adds no engine cycles.
+
+Short visit
+-----------
+
+A decimated channel moved from phase ``p`` to phase ``q`` finishes the group
+it was in. Say that group ended with block ``b``, which leaves ``nb = b + 1``.
+Its next visit is in the round of block ``b + d`` with ``d = (q - p) mod 4``,
+and the scheduler marks that visit as short. The visit covers blocks
+``b + 1 .. b + d``, that is ``k = d`` blocks, ``M = 64 k`` decimated samples
+in ``8 k`` compute cycles. Every arithmetic rule above holds with this ``M``
+and ``K = k``. From then on the channel's groups end on phase ``q`` again and
+are four blocks long, so every sample enters the channel's epochs exactly
+once across the move.
+
+For example, a channel moved from phase 3 to phase 0 after its visit for
+block 103 makes a short visit of block 104 alone in the round of block 104,
+and its next visit covers blocks 105 to 108. If the round of block ``b + d``
+is void, the next round of phase ``q`` finds ``nb <= b1 - 3`` and makes an
+ordinary group that first spans the missing blocks.
 
 Measurement tick
 ----------------
@@ -251,7 +300,8 @@ centred 1.5 raw samples after its first, so a decimated channel subtracts
 ``floor(3 S / 8)`` (``S`` signed) from the latched phase. A visit that did not
 compute (no-op or void), or that began with a span advance, latches with the
 invalid flag. The epoch flags do not affect the latch, because a slew or the
-first epoch after an enable leaves the NCO state exact.
+first epoch after an enable leaves the NCO state exact. The tick offset of a
+short visit is counted from the first sample of its ``b0``.
 
 Visit pipeline
 --------------
@@ -261,7 +311,8 @@ stage        work
 ===========  ==================================================================
 prepare      init, no-op check, span advance, commands, code window reads,
              lane constants; overlaps the previous visit's compute
-compute      32 cycles, one ring word per cycle, eight lanes, ten correlators
+compute      32 cycles (8 ``k`` for a short visit), one ring word per cycle,
+             eight lanes, ten correlators
 swap         four cycles, the next visit's lane state is loaded
 writeback    dumps, tick latch and the NCO state written back to the scheduler
 ===========  ==================================================================

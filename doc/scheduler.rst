@@ -12,35 +12,65 @@ Contexts
 
 Contexts are split by writer, so no two agents read-modify-write one word.
 
-=================  =======================  ==================================
-store              written by               holds
-=================  =======================  ==================================
-configuration      command port             the channel page's structural and
-                                            live registers (``cfg_t``)
-control            command port             commanded words and command
-                                            numbers (``ctl_t``)
-NCO state          engine writeback only    ``nco_t``: phases, frequency,
-                                            counts, accumulators, flags
-masks (flops)      scheduler                enabled, owner, decimated, phase,
-                                            draining, in engine, first visit
-generation (flops) scheduler                four bits per channel
-phase counts       scheduler                enabled decimated channels per
-(flops)                                     client and phase, held charge
-=================  =======================  ==================================
+==================  =======================  =================================
+store               written by               holds
+==================  =======================  =================================
+configuration       command port             the channel page's structural and
+                                             live registers (``cfg_t``)
+control             command port             commanded words (``ctl_t``)
+NCO state           engine writeback only    ``nco_t``: phases, frequency,
+                                             counts, accumulators, flags
+masks (flops)       scheduler                enabled, owner, decimated, phase,
+                                             closed loop, draining, in engine,
+                                             first visit, pending bits
+generation (flops)  scheduler                four bits per channel
+phase counts        scheduler                enabled decimated channels per
+(flops)                                      client and phase, held charge
+==================  =======================  =================================
 
-A write to FREQ_HI increments the channel's carrier command number and a
-write to SLEW its slew command number, both modulo 16. The engine applies
-each once, when the number differs from the one it applied last (see
-:doc:`engine`). No other write changes a command number.
+The configuration and control stores are eight 64-bit words per channel, each
+word in its own 128 x 64 one-read one-write register file placed side by
+side, so a visit reads the whole context in one cycle. Every register lies in
+one word:
+
+====  ==========================================
+word  registers
+====  ==========================================
+0     MODE, PRIM, SEC
+1     DATA, DUMP, INIT_CODE
+2     INIT_FRAC, INIT_CARR
+3     START, LOOP
+4     TRACK, LOOP_BW
+5     FREQ_LO, RATE
+6     FREQ_HI, SLEW
+7     CODE_RATE
+====  ==========================================
+
+Only the defined fields are stored, and reserved bits read as zero. LOOP and
+LOOP_BW are live and drive the tracking settings that travel with every dump.
+The closed-loop bit LOOP[0] is also kept in a flop mask, so the executor can
+check the loop mode without a read.
+
+Each channel has a carrier pending bit and a slew pending bit in flops. A
+write to FREQ_HI sets the carrier bit and a write to SLEW the slew bit, in the
+cycle in which the word is written. A visit's context read clears both bits of
+its channel and hands their old values to the engine, which loads the
+frequency or applies the slew only when its bit was set (see :doc:`engine`).
+A set in the cycle of the clear wins, and an accepted enable sets both bits.
+So a command is applied exactly once however many writes fall between two
+visits: sixteen slews between two visits of a decimated channel act once,
+with the last slew word, and a FREQ_HI write after a slew does not repeat the
+slew. FREQ_LO, RATE and CODE_RATE set no bit. The rates are live words that
+every visit reads.
 
 Rounds and visits
 -----------------
 
 The round of block ``b`` walks the mask ``enabled and (full rate or phase ==
 b mod 4)`` with a priority encoder and issues one visit per set bit. A visit
-carries the channel, client, generation, block ``b``, the first-visit flag,
-an optional tick, and the channel's configuration, control words and NCO
-state, read when the visit is issued. The engine takes a visit every 36
+carries the channel, client, generation, block ``b``, the first-visit and
+short flags, the two pending bits, an optional tick, and the channel's
+configuration, control words and NCO state, read when the visit is issued. The engine takes a visit every 36
 cycles.
 
 A channel's visit is not issued while its previous visit is still in the
@@ -73,7 +103,8 @@ engine's hand-over). An enable of channel ``c`` is checked in this order and
 the first failing rule gives the status:
 
 1. partition not locked: not locked;
-2. channel enabled or draining, or the owner's phases being rebalanced: busy;
+2. channel enabled or draining, or the owner's phases being rebalanced
+   (from the disable that starts it until the held charge is released): busy;
 3. configuration outside the limits of :doc:`engine` (checked on the stored
    configuration): refused;
 4. owner's cost plus the channel's cost above the owner's quota: over quota;
@@ -81,7 +112,7 @@ the first failing rule gives the status:
 
 A full-rate channel costs 4 quarter units and a decimated one 1. An accepted
 enable charges the cost, increments the generation, sets the first-visit flag
-and, for a decimated channel, puts it in the least loaded of its client's
+and both pending bits and, for a decimated channel, puts it in the least loaded of its client's
 four phases (the lowest phase number on a tie). A refusal changes nothing.
 
 A disable clears the enable bit at once, so no new visit is issued, and
@@ -99,7 +130,7 @@ the cycle the command executes. An enable that meets the writeback of its
 channel's last visit can therefore see the channel either way.
 
 The STATE register shows the decimation phase of a decimated channel and zero
-for a full-rate one. After a move it shows the new phase.
+for a full-rate one.
 
 Phase rebalancing
 -----------------
@@ -115,8 +146,9 @@ units).
 
 So every accepted disable of a decimated channel starts a rebalance of its
 owner, and each client has its own rebalancer (``sx_sched_balance``) that
-works only on that client's counts and channels. It runs these steps, one per
-cycle:
+works only on that client's counts and channels. The disable takes the
+channel out of its phase count at once and adds its quarter unit to the
+client's held charge. The rebalancer then runs these steps:
 
 1. *Plan.* Find the fullest and the emptiest phase of the client (the lowest
    phase number on a tie). If they differ by less than two, release the held
@@ -125,55 +157,52 @@ cycle:
    group, the lowest enabled decimated channel of the client in the fullest
    phase.
 3. *Select.* A second encoder picks the lowest group.
-4. *Move.* The chosen channel's phase becomes the emptiest phase, the two
-   counts are updated, and we go back to step 1.
+4. *Switch.* Wait for the next round whose block lies in the chosen channel's
+   old phase. When that round starts, with the channel among its members, the
+   channel's phase becomes the emptiest phase and the two counts change. So a
+   count changes when the membership of later rounds really changes.
+5. *Short visit.* The channel's next visit in its new phase is marked short.
+   When it has written back, we go back to step 1.
 
-While a client's rebalance runs, its enables return busy and its disables
-wait in the executor. Every disable therefore starts from phases within one
-and needs at most one move. The Plan step runs in the cycle in which the
-disable's response is valid. A disable that needs no move releases its unit
-in that cycle. With a move, the rebalance also takes the four cycles after
-it, and an enable of the same client that starts executing in any of these
-five cycles returns busy. The other client's commands go ahead. Because held
-units still count against the owner's quota and the 376 total, no enable can
-spend them while the phases are apart.
+Plan, Pick and Select take one cycle each. The held charge is released only
+in a Plan step that finds the phases within one, which comes after the last
+short visit has completed. While the rebalance runs, every enable of the
+client returns busy. A decimated disable of the client waits in the executor
+during the three planning cycles and goes ahead during the waits of steps 4
+and 5, because it only removes a channel and adds to the held charge. If it
+removes the channel being moved before its short visit has been issued, the
+rebalancer drops the move and plans again. Full-rate disables never wait. The
+other client's commands go ahead.
 
-With the phases within one and at most 376 quarter units charged, each client
-adds at most ``ceil(D/4)`` decimated visits to a round, where ``D`` is its
-number of decimated channels, so a round never has more than 95 visits. An
-assertion counts the visits of every round against 95.
+Because the held units still count against the owner's quota and the 376
+total, no enable can spend them while the phases are apart, and a move only
+adds to a phase below the fullest. With the phases within one and at most 376
+quarter units charged, each client adds at most ``ceil(D/4)`` decimated visits
+to a round, where ``D`` is its number of decimated channels, so a round never
+has more than 95 visits. An assertion counts the visits of every round against
+95.
 
 Moves and the engine
 --------------------
 
-A move takes effect in the phase mask at once. A round that had already
-started keeps the channel as a member, so the channel finishes the group it
-was in. From then on it is visited only in rounds of its new phase.
+The engine visits a decimated channel in whole groups ``b1-3 .. b1`` that end
+on its phase, except for the short visit. A channel moved from phase ``p`` to
+phase ``q`` is last visited in phase ``p`` for the block ``b`` of the round in
+which its phase changed, which leaves ``nb = b + 1``. The rounds of blocks
+``b + 1 .. b + d - 1``, with ``d = (q - p) mod 4``, are of neither phase. The
+round of block ``b + d`` is the first of phase ``q``, and its visit of the
+channel is short and covers blocks ``b + 1 .. b + d``. So no sample is skipped
+or correlated twice, and the channel's epochs stay valid across the move.
 
-The engine visits a decimated channel only in whole groups ``b1-3 .. b1``
-that end on its phase, so no visit can cover the blocks between the last
-group of the old phase and the first group of the new one. A move from phase
-``p`` to phase ``q`` therefore costs the channel ``d = (q - p) mod 4`` blocks
-(1 to 3). Say the last old-phase visit was for block ``b``, which leaves
-``nb = b + 1``. The new phase's round of block ``b + d`` (if it starts after
-the move) covers ``b + d - 3 .. b + d``, which begins before ``nb``, so that
-visit is a no-op. The round of block ``b + d + 4`` covers ``b + d + 1 ..
-b + d + 4``, so the engine first advances the channel across the ``d``
-blocks ``b + 1 .. b + d`` as a span. The epoch in progress is dumped with the
-invalid and span flags, and the epoch after the span is invalid unless the
-span ended on its boundary. No sample is correlated twice and no epoch is
-shortened without a flag, but the samples of those ``d`` blocks enter no
-epoch. Apart from an ingest gap, a move is the only case in which samples of
-an enabled channel enter no epoch. For a channel still waiting for its start
-block, the move only changes which group its first visit is, as at enable.
+For example, a channel moved from phase 3 to phase 0 changes phase when the
+round of block 103 starts. Its visit for block 103 covers blocks 100 to 103,
+its short visit in the round of block 104 covers block 104 alone, and its
+visit for block 108 covers blocks 105 to 108.
 
-An exact hand-over would need a visit of ``d`` blocks, ``nb .. nb + d - 1``,
-which the engine does not have, because a decimated visit always covers four.
-
-For example, a channel moved from phase 3 to phase 0 after its visit for
-block 103 skips block 104. The round of block 104 (if it starts after the
-move) is a no-op for it, and its visit for block 108 first spans block 104 and
-then correlates blocks 105 to 108.
+The STATE register shows the phase in force for round membership, so after a
+move it shows the new phase from the round start at which it changed. For a
+channel still waiting for its start block, the short visit is a no-op and the
+move only changes which group its first visit is, as at enable.
 
 Command port
 ------------
@@ -181,9 +210,9 @@ Command port
 Host, loop and search commands enter one port. It serves the sources round
 robin, one command per cycle at most, and commands to one channel complete in
 arrival order. Each command gets one response with a status and, for reads,
-the data. A loop or search command whose generation differs from the channel's
-current generation is dropped with status stale. Writes to structural
-registers of an enabled or draining channel are refused with busy.
+the data. Writes to structural registers of an enabled or draining channel
+are refused with busy. LOOP and LOOP_BW are live configuration words, and a
+write to either with a reserved bit set is refused.
 
 A write that completes before a visit's context is read is seen by that
 visit, and a later one by the next visit. So a channel reconfigured while its
@@ -191,18 +220,37 @@ block is in the engine keeps the old values for that block, and its next
 visit uses the new ones.
 
 Each source has a one-command holding register, and one executor runs the
-commands one at a time. A register write or a disable occupies the executor
-for two cycles, a register read for three and an enable for about 20. A
-disable that meets its client's rebalance waits for it, at most five cycles. A command never
-overtakes an older command to the same channel from another source, and
-commands that arrive in the same cycle are taken host first, then loop, then
-search. Visit context reads have priority on the configuration and control
-stores, which delays a command by at most one cycle per visit.
+commands one at a time. A command never overtakes an older command to the
+same channel from another source, and commands that arrive in the same cycle
+are taken host first, then loop, then search. Visit context reads have
+priority on the stores' read port, which delays a command by at most one
+cycle per visit.
 
-Two checks come before the rules of any command, in this order:
+The stores have no write mask, so a register write is a read-modify-write of
+its 64-bit word. The executor reads the channel's context in a cycle in which
+no visit reads, merges the register's fields into the word in the next cycle,
+and writes the word in the cycle after that. When a visit reads the same
+channel in that cycle, the write waits one cycle, because a register file
+read and write of one address in one cycle is undefined. A visit read that
+falls between the executor's read and write sees the old word and the old
+pending bits. The write completes first, so back-to-back writes to two
+registers of one word both take effect. A register write therefore occupies
+the executor for four cycles or more, a disable for two, a register read for
+three and an enable for about 20.
+
+These checks come before the rules of any command, in this order:
 
 1. a command whose client does not own the channel is refused;
-2. a loop or search command with a stale generation is dropped with stale.
+2. a loop command with a stale generation, or a search control write with a
+   stale generation, is dropped with stale (search configuration writes and
+   enables carry no generation).
+
+A control write (FREQ_LO, FREQ_HI, RATE, CODE_RATE or SLEW) is then dropped
+with stale when its source does not own the channel's control words in the
+channel's loop mode at the time the write executes. The loop owns them when
+LOOP[0] is set (closed loop), and the host and the search own them otherwise.
+A loop update that was queued before the host switched the channel to open
+loop is therefore dropped, and a host write cannot disturb a closed loop.
 
 A register command that names a word of the other store (a control word in a
 configuration write, for example), a word without storage or an unknown
@@ -213,8 +261,9 @@ Reset
 -----
 
 The core reset clears every mask, count, lane and queue. The scheduler then
-writes zero to every channel page, one channel per cycle, which takes 128
-cycles. Commands are accepted into their holding registers from the second
-cycle after reset and executed once the pages are clear. So every page
-register reads zero and both command numbers are zero until written. The NCO
-state is not cleared, because the first visit after an enable rebuilds it.
+writes zero to every channel's context, one channel per cycle, which takes
+128 cycles. Commands are accepted into their holding registers from the
+second cycle after reset and executed once the contexts are clear. So every
+channel register reads zero and both pending bits are clear until written.
+The NCO state is not cleared, because the first visit after an enable
+rebuilds it.

@@ -39,7 +39,7 @@ package sx_pkg;
   localparam int unsigned SecW = 12;
   localparam int unsigned EpochW = 32;
   localparam int unsigned SlewW = 32;
-  localparam int unsigned CmdNumW = 4;
+  localparam int unsigned SkippedW = 16;
 
   // Correlators
   localparam int unsigned NumTaps = 9;
@@ -178,14 +178,15 @@ package sx_pkg;
     loop_bw_t         loop_bw;
   } trk_cfg_t;
 
-  // Commanded words; carrier frequency and slew each act once per command number
+  // Commanded words; the carrier frequency and the slew act only on a visit
+  // that finds their pending bit set
   typedef struct packed {
     logic signed [CarrFreqW-1:0] carr_freq;
-    logic [CmdNumW-1:0]          carr_cmd;
+    logic                        carr_pending;
     logic signed [CarrRateW-1:0] carr_rate;
     logic [CodeRateW-1:0]        code_rate;
     logic signed [SlewW-1:0]     slew;
-    logic [CmdNumW-1:0]          slew_cmd;
+    logic                        slew_pending;
   } ctl_t;
 
   typedef struct packed {
@@ -202,23 +203,23 @@ package sx_pkg;
     logic [SecW-1:0]             sec_index;
     logic [EpochW-1:0]           epoch;
     block_t                      next_block;
-    logic [CmdNumW-1:0]          carr_applied;
-    logic [CmdNumW-1:0]          slew_applied;
     logic [TapsW-1:0]            taps_n;
     logic                        epoch_invalid;
     logic                        epoch_sat;
     logic                        epoch_span;
-    logic [15:0]                 skipped;
+    logic [SkippedW-1:0]         skipped;
     corr_t [NumCorr-1:0]         acc;
   } nco_t;
 
-  // Scheduler to engine: one visit with its context
+  // Scheduler to engine: one visit with its context. A short visit of a moved
+  // decimated channel starts at the channel's next block.
   typedef struct packed {
     chan_t      chan;
     logic       client;
     gen_t       gen;
     block_t     block;
     logic       init;
+    logic       short_group;
     logic       tick;
     logic [9:0] tick_offset;
     cfg_t       cfg;
@@ -244,6 +245,7 @@ package sx_pkg;
     logic                        boc;
     visit_mode_e                 mode;
     logic                        spanned;
+    logic [2:0]                  blocks;
     logic                        tick;
     logic [9:0]                  tick_offset;
     logic [ChipW-1:0]            prim_len_m1;
@@ -274,7 +276,7 @@ package sx_pkg;
     logic                invalid;
     logic                saturated;
     logic                span;
-    logic [15:0]         skipped;
+    logic [SkippedW-1:0] skipped;
     logic                rec_raw;
     trk_cfg_t                    trk;
     logic signed [CarrFreqW-1:0] carr_freq;

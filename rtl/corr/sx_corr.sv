@@ -60,7 +60,7 @@ module sx_corr
   localparam int unsigned TickSampleW = $clog2(BlockSamples);
   localparam int unsigned DecBlockShift = $clog2(BlockSamples / 4 / LanesPerWord);
   localparam int unsigned DecGroupBlocks = 4;
-  localparam logic [CycleW-1:0] LastCycle = CycleW'(ComputeCycles - 1);
+  localparam int unsigned CyclesPerDecBlock = ComputeCycles / DecGroupBlocks;
 
   typedef enum logic [1:0] {
     SlotFree   = 2'd0,
@@ -78,8 +78,6 @@ module sx_corr
   logic  prep_valid;
   logic  prep_ready;
   prep_t prep;
-  logic  span_dump_valid;
-  dump_t span_dump;
 
   sx_corr_prep u_prep (
       .clk_i             (clk_i),
@@ -94,8 +92,6 @@ module sx_corr
       .prep_valid_o      (prep_valid),
       .prep_ready_i      (prep_ready),
       .prep_o            (prep),
-      .span_dump_valid_o (span_dump_valid),
-      .span_dump_o       (span_dump),
       .code_req_valid_i  (code_req_valid_i),
       .code_req_ready_o  (code_req_ready_o),
       .code_req_we_i     (code_req_we_i),
@@ -146,6 +142,7 @@ module sx_corr
   logic token_valid;
   logic token_first;
   logic token_last;
+  logic [CycleW-1:0] last_cycle;
 
   assign issue_visit = slot_q[issue_ptr_q];
   assign issue_ready = issue_state_q == IssueIdle && slot_state_q[issue_ptr_q] == SlotReady;
@@ -158,7 +155,11 @@ module sx_corr
   // A no-op or void visit is one token that carries no samples
   assign token_valid = run || (issue_ready && !issue_compute);
   assign token_first = !run || cycle_q == '0;
-  assign token_last = !run || cycle_q == LastCycle;
+  assign token_last = !run || cycle_q == last_cycle;
+
+  // A short decimated visit runs eight cycles per block
+  assign last_cycle = issue_visit.decim ?
+      CycleW'(32'(issue_visit.blocks) * CyclesPerDecBlock - 1) : CycleW'(ComputeCycles - 1);
 
   always_comb begin
     issue_state_d = issue_state_q;
@@ -181,7 +182,7 @@ module sx_corr
       end
       IssueRun: begin
         cycle_d = cycle_q + 1'b1;
-        if (cycle_q == LastCycle) begin
+        if (cycle_q == last_cycle) begin
           issue_state_d = IssueIdle;
           issue_ptr_d   = !issue_ptr_q;
         end
@@ -230,13 +231,11 @@ module sx_corr
   logic [DecAddrW-1:0] dec_addr_q;
   logic [$clog2(RingBlocks)-1:0] first_block;
 
-  assign first_block = issue_visit.decim ? issue_visit.block[$clog2(
+  assign first_block = issue_visit.block[$clog2(
       RingBlocks
   )-1:0] - ($clog2(
       RingBlocks
-  ))'(DecGroupBlocks - 1) : issue_visit.block[$clog2(
-      RingBlocks
-  )-1:0];
+  ))'(issue_visit.blocks - 1'b1);
 
   always_ff @(posedge clk_i) begin
     if (load) begin
@@ -345,11 +344,7 @@ module sx_corr
   logic [CarrFreqW-1:0] end_freq_q[NumSlots];
   logic [CarrFreqW-1:0] rate_step;
 
-  assign rate_step = issue_visit.decim ? CarrFreqW'($signed(
-      issue_visit.carr_rate
-  )) <<< 2 : CarrFreqW'($signed(
-      issue_visit.carr_rate
-  ));
+  assign rate_step = CarrFreqW'($signed(issue_visit.carr_rate)) * CarrFreqW'(issue_visit.blocks);
 
   always_ff @(posedge clk_i) begin
     if (setup) begin
@@ -368,7 +363,7 @@ module sx_corr
       end_capture_q <= 1'b0;
       end_slot_q    <= 1'b0;
     end else begin
-      end_capture_q <= run && cycle_q == LastCycle;
+      end_capture_q <= run && cycle_q == last_cycle;
       end_slot_q    <= issue_ptr_q;
     end
   end
@@ -429,8 +424,6 @@ module sx_corr
       .old_sat_i         (old_sat),
       .new_acc_i         (new_acc),
       .new_sat_i         (new_sat),
-      .span_dump_valid_i (span_dump_valid),
-      .span_dump_i       (span_dump),
       .nco_wr_valid_o    (nco_wr_valid_o),
       .nco_wr_chan_o     (nco_wr_chan_o),
       .nco_wr_data_o     (nco_wr_data_o),

@@ -26,9 +26,6 @@ module sx_corr_prep
     output logic                                   prep_valid_o,
     input  logic                                   prep_ready_i,
     output prep_t                                  prep_o,
-    // Epoch closed by a span advance
-    output logic                                   span_dump_valid_o,
-    output dump_t                                  span_dump_o,
     // Host code memory port
     input  logic                                   code_req_valid_i,
     output logic                                   code_req_ready_o,
@@ -49,7 +46,6 @@ module sx_corr_prep
   localparam int unsigned SpanBlocksW = 24;
   localparam int unsigned CodeRateUsedW = 27;
   localparam int unsigned CrossedW = 24;
-  localparam int unsigned SkippedW = 16;
   localparam int unsigned AdvanceW = CodeFracW + 6;
   localparam int unsigned RelAddrW = CodeAddrW + 1;
 
@@ -91,6 +87,8 @@ module sx_corr_prep
   logic [LenW-1:0] mod_sum_q;
   logic [AdvanceW-1:0] advance_q;
   logic [LenW-1:0] chip_total_q;
+  logic [CarrPhaseW-1:0] void_phase_q;
+  logic signed [CarrFreqW-1:0] void_rate_q;
 
   logic [LenW-1:0] len;
   logic [LenW-1:0] dump_len;
@@ -124,12 +122,14 @@ module sx_corr_prep
   logic [CodeWordW-1:0] read_rsp_data;
 
   logic readable;
+  logic short_start;
+  logic [2:0] visit_blocks_q;
+  logic [25:0] void_step;
+  logic carr_apply;
+  logic slew_apply;
   logic [CodeFracW:0] slewed;
   logic signed [CarrFreqW-1:0] rate_wide;
-  logic dump_now;
-  dump_t dump_d;
-  logic span_dump_valid_q;
-  dump_t span_dump_q;
+  logic [SkippedW-1:0] skipped_sum;
   logic prep_valid_q;
   logic filling_q;
   logic prep_load;
@@ -152,19 +152,6 @@ module sx_corr_prep
   assign visit_ready_o = active_q && state_q == PrepIdle;
   assign accept = visit_valid_i && visit_ready_o;
 
-  // Reported taps of a closed epoch
-  function automatic logic [NumCorr-1:0][2*AccW-1:0] report_taps(
-      logic [NumCorr-1:0][2*AccW-1:0] acc, logic [TapsW-1:0] taps);
-    logic [NumCorr-1:0][2*AccW-1:0] reported;
-    reported = acc;
-    for (int unsigned i = 0; i < NumTaps; i++) begin
-      if (TapsW'(i < 4 ? 4 - i : i - 4) > taps) begin
-        reported[i] = '0;
-      end
-    end
-    return reported;
-  endfunction
-
   // Ring check of blocks b0 .. b1
   always_comb begin
     block_t behind;
@@ -177,7 +164,7 @@ module sx_corr_prep
     for (int unsigned j = 0; j < 4; j++) begin
       low  = visit_q.block[11:0] - 12'(j);
       slot = low[3:0];
-      if (j == 0 || visit_q.cfg.decim) begin
+      if (j == 0 || 3'(j) < visit_blocks_q) begin
         if (blk_tag_i[slot] != low[11:4] || blk_void_i[slot]) begin
           readable = 1'b0;
         end
@@ -186,6 +173,11 @@ module sx_corr_prep
   end
 
   // Next NCO state
+  // The init visit takes its frequency and code phase from the context, so it
+  // consumes both pending bits without a command.
+  assign void_step = visit_q.cfg.decim ? nco.carr_freq[39:14] : {nco.carr_freq[39:16], 2'b0};
+  assign carr_apply = visit_q.ctl.carr_pending && !visit_q.init;
+  assign slew_apply = visit_q.ctl.slew_pending && !visit_q.init;
   assign slewed = {1'b0, nco.code_frac} + {1'b0, visit_q.ctl.slew[15:0], 16'b0};
   assign rate_wide = {
     {(CarrFreqW - CarrRateW) {visit_q.ctl.carr_rate[CarrRateW-1]}}, visit_q.ctl.carr_rate
@@ -195,15 +187,12 @@ module sx_corr_prep
     logic [LenW-1:0] total;
     logic [LenW-1:0] mod_total;
     logic [5:0] advance_chips;
-    logic [23:0] carr_step;
 
     nco_d = nco;
     chip_mod_d = chip_mod_q;
-    dump_now = 1'b0;
     total = '0;
     mod_total = '0;
     advance_chips = advance_q[AdvanceW-1:CodeFracW];
-    carr_step = visit_q.cfg.decim ? nco.carr_freq[37:14] : nco.carr_freq[39:16];
 
     unique case (state_q)
       PrepInit: begin
@@ -215,8 +204,6 @@ module sx_corr_prep
           nco_d.code_frac = visit_q.cfg.init_frac;
           nco_d.sec_index = visit_q.cfg.init_sec;
           nco_d.next_block = visit_q.cfg.start_block;
-          nco_d.carr_applied = visit_q.ctl.carr_cmd;
-          nco_d.slew_applied = visit_q.ctl.slew_cmd;
           nco_d.taps_n = visit_q.cfg.taps_n;
         end
       end
@@ -237,14 +224,11 @@ module sx_corr_prep
             nco_d.epoch_invalid = 1'b1;
             nco_d.epoch_span = 1'b1;
             if (span_crossed != '0) begin
-              dump_now = 1'b1;
               nco_d.epoch = nco.epoch + EpochW'(span_crossed);
               nco_d.acc = '0;
               nco_d.epoch_sat = 1'b0;
               nco_d.taps_n = visit_q.cfg.taps_n;
-              nco_d.skipped = '0;
-              nco_d.epoch_invalid = !(span_chip_mod == '0 && span_frac == '0);
-              nco_d.epoch_span = nco_d.epoch_invalid;
+              nco_d.skipped = skipped_sum;
             end
           end
         end
@@ -252,14 +236,12 @@ module sx_corr_prep
 
       // Commands, slew as whole chips modulo L and D plus the fraction carry
       PrepCommand: begin
-        if (visit_q.ctl.carr_cmd != nco.carr_applied) begin
+        if (carr_apply) begin
           nco_d.carr_freq = visit_q.ctl.carr_freq;
-          nco_d.carr_applied = visit_q.ctl.carr_cmd;
         end
-        if (visit_q.ctl.slew_cmd != nco.slew_applied) begin
+        if (slew_apply) begin
           nco_d.code_frac = slewed[CodeFracW-1:0];
           nco_d.epoch_invalid = 1'b1;
-          nco_d.slew_applied = visit_q.ctl.slew_cmd;
         end
       end
 
@@ -274,22 +256,19 @@ module sx_corr_prep
       PrepVoidStep: begin
         mod_total = LenW'(chip_mod_q) + LenW'(advance_chips);
         nco_d.code_frac = advance_q[CodeFracW-1:0];
-        nco_d.carr_phase = nco.carr_phase + {carr_step, 8'b0};
-        nco_d.carr_freq = nco.carr_freq + (visit_q.cfg.decim ? rate_wide <<< 2 : rate_wide);
+        nco_d.carr_phase = nco.carr_phase + void_phase_q;
+        nco_d.carr_freq = nco.carr_freq + void_rate_q;
         nco_d.next_block = visit_q.block + 1'b1;
         nco_d.epoch_invalid = 1'b1;
         nco_d.epoch_span = 1'b1;
         chip_mod_d = ChipW'(mod_total);
         if (mod_total >= dump_len) begin
-          dump_now = 1'b1;
           chip_mod_d = ChipW'(mod_total - dump_len);
           nco_d.epoch = nco.epoch + 1'b1;
           nco_d.acc = '0;
           nco_d.epoch_sat = 1'b0;
           nco_d.taps_n = visit_q.cfg.taps_n;
-          nco_d.skipped = '0;
-          nco_d.epoch_invalid = !(mod_total == dump_len && advance_q[CodeFracW-1:0] == '0);
-          nco_d.epoch_span = nco_d.epoch_invalid;
+          nco_d.skipped = skipped_sum;
         end
       end
 
@@ -306,6 +285,14 @@ module sx_corr_prep
     endcase
   end
 
+  // Epochs dropped by a span, saturating
+  always_comb begin
+    logic [CrossedW:0] total;
+    total = (CrossedW + 1)'(nco.skipped) +
+        (state_q == PrepSpan ? (CrossedW + 1)'(span_crossed) : (CrossedW + 1)'(1));
+    skipped_sum = total[CrossedW:SkippedW] != '0 ? '1 : SkippedW'(total);
+  end
+
   // Tracking settings carried by every dump
   trk_cfg_t visit_trk;
 
@@ -317,28 +304,6 @@ module sx_corr_prep
     visit_trk.coh_offset = visit_q.cfg.coh_offset;
     visit_trk.loop = visit_q.cfg.loop;
     visit_trk.loop_bw = visit_q.cfg.loop_bw;
-  end
-
-  // Span dump, from the epoch in progress before this step
-  always_comb begin
-    logic [CrossedW-1:0] skipped_wide;
-
-    skipped_wide = state_q == PrepSpan ? span_crossed - 1'b1 : '0;
-    dump_d = '0;
-    dump_d.chan = visit_q.chan;
-    dump_d.client = visit_q.client;
-    dump_d.gen = visit_q.gen;
-    dump_d.epoch = nco.epoch;
-    dump_d.taps_n = nco.taps_n;
-    dump_d.invalid = 1'b1;
-    dump_d.saturated = nco.epoch_sat;
-    dump_d.span = 1'b1;
-    dump_d.skipped = skipped_wide[CrossedW-1:SkippedW] != '0 ? '1 : SkippedW'(skipped_wide);
-    dump_d.rec_raw = visit_q.cfg.rec_raw;
-    dump_d.trk = visit_trk;
-    dump_d.carr_freq = nco.carr_freq;
-    dump_d.code_rate = visit_q.ctl.code_rate;
-    dump_d.corr = report_taps(nco.acc, nco.taps_n);
   end
 
   // Sequence
@@ -353,11 +318,11 @@ module sx_corr_prep
       PrepInit: state_d = PrepSpan;
       PrepSpan: begin
         if (span_done) begin
-          state_d = noop_q ? PrepOut : PrepCommand;
+          state_d = PrepCommand;
         end
       end
       PrepCommand: state_d = PrepPhase;
-      PrepPhase: state_d = readable_q ? PrepOut : PrepVoidAdvance;
+      PrepPhase: state_d = noop_q || readable_q ? PrepOut : PrepVoidAdvance;
       PrepVoidAdvance: state_d = PrepVoidStep;
       PrepVoidStep: state_d = PrepVoidWrap;
       PrepVoidWrap: state_d = PrepOut;
@@ -370,30 +335,34 @@ module sx_corr_prep
     endcase
   end
 
-  // Blocks from b0 to the channel's next block, negative for a no-op
+  // Blocks from b0 to the channel's next block, negative for a no-op. A short
+  // visit starts at the next block when that lies one to three blocks into
+  // the group.
   assign ahead = first_block_q - nco_d.next_block;
+  assign short_start = visit_q.short_group && visit_q.cfg.decim &&
+      ahead[BlockW-1:2] == '1 && ahead[1:0] != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= PrepIdle;
       noop_q <= 1'b0;
       span_q <= 1'b0;
+      visit_blocks_q <= 3'd1;
       readable_q <= 1'b0;
       span_start_q <= 1'b0;
-      span_dump_valid_q <= 1'b0;
       prep_valid_q <= 1'b0;
       filling_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (state_q == PrepInit) begin
-        noop_q <= ahead[BlockW-1];
+        noop_q <= ahead[BlockW-1] && !short_start;
         span_q <= !ahead[BlockW-1] && ahead != '0;
+        visit_blocks_q <= !visit_q.cfg.decim ? 3'd1 : short_start ? {1'b0, ahead[1:0]} : 3'd4;
       end
       if (state_q == PrepCommand) begin
         readable_q <= readable;
       end
       span_start_q <= state_q == PrepInit;
-      span_dump_valid_q <= dump_now;
       if (prep_load) begin
         prep_valid_q <= prep_d.mode != VisitCompute;
         filling_q <= prep_d.mode == VisitCompute;
@@ -421,7 +390,7 @@ module sx_corr_prep
     end
 
     if (state_q == PrepCommand) begin
-      if (visit_q.ctl.slew_cmd != nco.slew_applied) begin
+      if (slew_apply) begin
         carry_q <= slewed[CodeFracW];
         chip_sum_q <= LenW'(nco.code_chip) + LenW'(slew_mod_len);
         mod_sum_q <= LenW'(chip_mod_q) + LenW'(slew_mod_dump);
@@ -432,16 +401,15 @@ module sx_corr_prep
       end
     end
 
+    // A void visit of K blocks moves the code by 256 K C and the phase by
+    // 64 K S (decimated) or 256 S (full rate), all products with K of 1 to 4
     if (state_q == PrepVoidAdvance) begin
-      advance_q <= AdvanceW'(nco.code_frac) +
-          (AdvanceW'(code_rate) << (visit_q.cfg.decim ? 10 : 8));
+      advance_q <= AdvanceW'(nco.code_frac) + (AdvanceW'(code_rate) * AdvanceW'(visit_blocks_q) << 8);
+      void_phase_q <= {void_step, 6'b0} * CarrPhaseW'(visit_blocks_q);
+      void_rate_q <= rate_wide * $signed({1'b0, visit_blocks_q});
     end
     if (state_q == PrepVoidStep) begin
       chip_total_q <= LenW'(nco.code_chip) + LenW'(advance_q[AdvanceW-1:CodeFracW]);
-    end
-
-    if (dump_now) begin
-      span_dump_q <= dump_d;
     end
 
     // Windows land in the output register when their reads are done
@@ -471,6 +439,7 @@ module sx_corr_prep
       prep_d.mode = VisitVoid;
     end
     prep_d.spanned = span_q;
+    prep_d.blocks = visit_blocks_q;
     prep_d.tick = visit_q.tick;
     prep_d.tick_offset = visit_q.tick_offset;
     prep_d.prim_len_m1 = visit_q.cfg.prim_len_m1;
@@ -577,14 +546,11 @@ module sx_corr_prep
 
   assign prep_valid_o = prep_valid_q;
   assign prep_o = prep_q;
-  assign span_dump_valid_o = span_dump_valid_q;
-  assign span_dump_o = span_dump_q;
 
   `SX_ASSERT(VisitHeld, visit_valid_i && !visit_ready_o |=> visit_valid_i && $stable(visit_i))
   `SX_ASSERT(PrepHeld, prep_valid_o && !prep_ready_i |=> prep_valid_o && $stable(prep_o))
   `SX_ASSERT(PrepModeKnown, prep_valid_o |-> !$isunknown(prep_o.mode)
                             && prep_o.mode inside {VisitCompute, VisitNoop, VisitVoid})
-  `SX_ASSERT(SpanDumpsApart, span_dump_valid_o |=> !span_dump_valid_o)
   `SX_ASSERT(PrepInBound, state_q == PrepInit |-> ##[1:24] state_q == PrepOut)
   `SX_ASSERT(WindowsInBound, window_start |-> ##[1:18] window_done)
   `SX_ASSERT(FillingNotValid, filling_q |-> !prep_valid_q)
@@ -592,6 +558,5 @@ module sx_corr_prep
   `SX_ASSERT_KNOWN(PrepReadyKnown, prep_ready_i)
   `SX_ASSERT_KNOWN(ReadyKnown, visit_ready_o)
   `SX_ASSERT_KNOWN(PrepValidKnown, prep_valid_o)
-  `SX_ASSERT_KNOWN(SpanDumpValidKnown, span_dump_valid_o)
 
 endmodule

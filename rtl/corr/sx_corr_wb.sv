@@ -1,8 +1,7 @@
 // Writeback of the correlator engine. Once the last cycle of a visit has been
 // accumulated, we build the channel's next NCO state and the dump of an epoch
 // that closed in one stage from the visit's context, and the tick latch in two.
-// Span dumps from the preparation share the dump output, and a span dump that
-// meets a compute dump waits one cycle in a holding register.
+// A span advance never dumps, so a visit leaves at most one dump here.
 
 `include "sx_assert.svh"
 
@@ -32,10 +31,6 @@ module sx_corr_wb
     input logic                   old_sat_i,
     input corr_t [   NumCorr-1:0] new_acc_i,
     input logic                   new_sat_i,
-
-    // Span dumps from the preparation
-    input logic  span_dump_valid_i,
-    input dump_t span_dump_i,
 
     output logic  nco_wr_valid_o,
     output chan_t nco_wr_chan_o,
@@ -161,35 +156,20 @@ module sx_corr_wb
     };
   end
 
-  // Dump merge, compute dump first
-  logic  hold_valid_q;
-  dump_t hold_q;
-  logic  hold_load;
   logic  dump_valid_q;
   dump_t dump_q;
 
-  assign hold_load = span_dump_valid_i && (compute_dump_valid || hold_valid_q);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
       dump_valid_q <= 1'b0;
     end else begin
-      hold_valid_q <= hold_load || (compute_dump_valid && hold_valid_q);
-      dump_valid_q <= compute_dump_valid || hold_valid_q || span_dump_valid_i;
+      dump_valid_q <= compute_dump_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hold_load) begin
-      hold_q <= span_dump_i;
-    end
     if (compute_dump_valid) begin
       dump_q <= compute_dump;
-    end else if (hold_valid_q) begin
-      dump_q <= hold_q;
-    end else if (span_dump_valid_i) begin
-      dump_q <= span_dump_i;
     end
   end
 
@@ -294,7 +274,7 @@ module sx_corr_wb
   assign tick_o       = tick_q;
 
   // Invariants
-  `SX_ASSERT(HoldNeverOverwritten, !(compute_dump_valid && hold_valid_q && span_dump_valid_i))
+  `SX_ASSERT(OneDumpPerVisit, dump_valid_o |-> nco_wr_valid_o && dump_o.chan == nco_wr_chan_o)
   `SX_ASSERT(ComputeDumpsApart, compute_dump_valid |=> !compute_dump_valid)
   `SX_ASSERT(EndChipInCode, done_valid_i && compute |-> end_chip <= visit_i.prim_len_m1)
   `SX_ASSERT(TickChipInCode,

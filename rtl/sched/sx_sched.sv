@@ -38,12 +38,17 @@ module sx_sched
   logic ctx_read;
   chan_t ctx_read_chan;
   logic ctx_fire;
-  logic ctx_req;
-  logic ctx_we;
-  chan_t ctx_chan;
-  bank_e ctx_bank;
-  reg_t ctx_wdata;
-  logic ctx_gnt;
+  logic cmd_read;
+  chan_t cmd_chan;
+  logic cmd_read_gnt;
+  logic cmd_write;
+  ctx_index_t cmd_write_index;
+  ctx_word_t cmd_write_data;
+  logic cmd_write_carr;
+  logic cmd_write_slew;
+  logic cmd_write_done;
+  logic enable_set;
+  ctx_words_t ctx_words;
   cfg_t ctx_cfg;
   ctl_t ctx_ctl;
   nco_t ctx_nco;
@@ -56,30 +61,43 @@ module sx_sched
   logic [NumChannels-1:0] in_engine;
   logic first_set;
   chan_t first_chan;
+  logic [NumClients-1:0] short_armed;
+  chan_t [NumClients-1:0] short_chan;
+  logic round_start;
+  logic [PhaseW-1:0] round_phase;
+  logic short_issue;
+  chan_t issue_chan;
   logic unused_part;
 
   // Code partition belongs to the engine
   assign unused_part = ^part_i.code_split;
 
   sx_sched_ctx u_ctx (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ready_o       (ctx_ready),
-      .visit_read_i  (ctx_read),
-      .visit_chan_i  (ctx_read_chan),
-      .visit_fire_o  (ctx_fire),
-      .cmd_req_i     (ctx_req),
-      .cmd_we_i      (ctx_we),
-      .cmd_chan_i    (ctx_chan),
-      .cmd_bank_i    (ctx_bank),
-      .cmd_wdata_i   (ctx_wdata),
-      .cmd_gnt_o     (ctx_gnt),
-      .cfg_o         (ctx_cfg),
-      .ctl_o         (ctx_ctl),
-      .nco_o         (ctx_nco),
-      .nco_wr_valid_i(nco_wr_valid_i),
-      .nco_wr_chan_i (nco_wr_chan_i),
-      .nco_wr_data_i (nco_wr_data_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_o          (ctx_ready),
+      .visit_read_i     (ctx_read),
+      .visit_chan_i     (ctx_read_chan),
+      .visit_fire_o     (ctx_fire),
+      .cmd_read_i       (cmd_read),
+      .cmd_read_chan_i  (cmd_chan),
+      .cmd_read_gnt_o   (cmd_read_gnt),
+      .cmd_write_i      (cmd_write),
+      .cmd_write_chan_i (cmd_chan),
+      .cmd_write_index_i(cmd_write_index),
+      .cmd_write_data_i (cmd_write_data),
+      .cmd_write_carr_i (cmd_write_carr),
+      .cmd_write_slew_i (cmd_write_slew),
+      .cmd_write_done_o (cmd_write_done),
+      .enable_set_i     (enable_set),
+      .enable_chan_i    (first_chan),
+      .words_o          (ctx_words),
+      .cfg_o            (ctx_cfg),
+      .ctl_o            (ctx_ctl),
+      .nco_o            (ctx_nco),
+      .nco_wr_valid_i   (nco_wr_valid_i),
+      .nco_wr_chan_i    (nco_wr_chan_i),
+      .nco_wr_data_i    (nco_wr_data_i)
   );
 
   sx_sched_round u_round (
@@ -94,7 +112,13 @@ module sx_sched
       .gen_i         (gen),
       .first_set_i   (first_set),
       .first_chan_i  (first_chan),
+      .short_armed_i (short_armed),
+      .short_chan_i  (short_chan),
       .in_engine_o   (in_engine),
+      .round_start_o (round_start),
+      .round_phase_o (round_phase),
+      .short_issue_o (short_issue),
+      .issue_chan_o  (issue_chan),
       .ctx_read_o    (ctx_read),
       .ctx_chan_o    (ctx_read_chan),
       .ctx_fire_i    (ctx_fire),
@@ -109,33 +133,46 @@ module sx_sched
   );
 
   sx_sched_cmd u_cmd (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .locked_i    (part_i.locked),
-      .chan_split_i(part_i.chan_split),
-      .quota_i     ({part_i.quota1, part_i.quota0}),
-      .cmd_valid_i (cmd_valid_i),
-      .cmd_ready_o (cmd_ready_o),
-      .cmd_i       (cmd_i),
-      .rsp_valid_o (rsp_valid_o),
-      .rsp_o       (rsp_o),
-      .ctx_ready_i (ctx_ready),
-      .ctx_req_o   (ctx_req),
-      .ctx_we_o    (ctx_we),
-      .ctx_chan_o  (ctx_chan),
-      .ctx_bank_o  (ctx_bank),
-      .ctx_wdata_o (ctx_wdata),
-      .ctx_gnt_i   (ctx_gnt),
-      .ctx_cfg_i   (ctx_cfg),
-      .ctx_ctl_i   (ctx_ctl),
-      .in_engine_i (in_engine),
-      .enabled_o   (enabled),
-      .decim_o     (decim),
-      .phase_o     (phase),
-      .gen_o       (gen),
-      .first_set_o (first_set),
-      .first_chan_o(first_chan),
-      .cost_o      (cost_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .locked_i         (part_i.locked),
+      .chan_split_i     (part_i.chan_split),
+      .quota_i          ({part_i.quota1, part_i.quota0}),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_o            (rsp_o),
+      .ctx_ready_i      (ctx_ready),
+      .ctx_read_o       (cmd_read),
+      .ctx_chan_o       (cmd_chan),
+      .ctx_read_gnt_i   (cmd_read_gnt),
+      .ctx_write_o      (cmd_write),
+      .ctx_write_index_o(cmd_write_index),
+      .ctx_write_data_o (cmd_write_data),
+      .ctx_write_carr_o (cmd_write_carr),
+      .ctx_write_slew_o (cmd_write_slew),
+      .ctx_write_done_i (cmd_write_done),
+      .ctx_words_i      (ctx_words),
+      .ctx_cfg_i        (ctx_cfg),
+      .ctx_ctl_i        (ctx_ctl),
+      .enable_set_o     (enable_set),
+      .round_start_i    (round_start),
+      .round_phase_i    (round_phase),
+      .short_issue_i    (short_issue),
+      .issue_chan_i     (issue_chan),
+      .writeback_i      (nco_wr_valid_i),
+      .writeback_chan_i (nco_wr_chan_i),
+      .in_engine_i      (in_engine),
+      .enabled_o        (enabled),
+      .decim_o          (decim),
+      .phase_o          (phase),
+      .gen_o            (gen),
+      .first_set_o      (first_set),
+      .first_chan_o     (first_chan),
+      .short_armed_o    (short_armed),
+      .short_chan_o     (short_chan),
+      .cost_o           (cost_o)
   );
 
   assign enabled_o  = enabled;

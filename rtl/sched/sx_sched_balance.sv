@@ -1,8 +1,10 @@
 // Decimation phase rebalancing for one client. A decimated disable of the
 // client starts a plan from its four phase counts. While the fullest phase
 // holds two or more channels over the emptiest, the lowest channel of the
-// fullest phase is moved to the emptiest one, and once the phases are within
-// one the charge held back by the disable is released.
+// fullest phase is moved to the emptiest one. The move waits for the next
+// round of the channel's old phase to start and then for the channel's short
+// visit to write back, and once the phases are within one the charge held
+// back by the disables is released.
 
 `include "sx_assert.svh"
 
@@ -16,12 +18,21 @@ module sx_sched_balance
     input  logic                                     rst_ni,
     input  logic  [        ChanW:0]                  chan_split_i,
     input  logic                                     start_i,
+    input  logic                                     abort_i,
+    input  logic                                     round_start_i,
+    input  logic  [     PhaseW-1:0]                  round_phase_i,
+    input  logic                                     short_issue_i,
+    input  chan_t                                    issue_chan_i,
+    input  logic                                     writeback_i,
+    input  chan_t                                    writeback_chan_i,
     input  logic  [NumChannels-1:0]                  enabled_i,
     input  logic  [NumChannels-1:0]                  decim_i,
     input  logic  [NumChannels-1:0][     PhaseW-1:0] phase_i,
     input  logic  [  NumPhases-1:0][PhaseCountW-1:0] count_i,
     output logic                                     active_o,
+    output logic                                     planning_o,
     output logic                                     release_o,
+    output logic                                     short_armed_o,
     output logic                                     move_o,
     output chan_t                                    move_chan_o,
     output logic  [     PhaseW-1:0]                  move_from_o,
@@ -36,7 +47,9 @@ module sx_sched_balance
     BalancePlan   = 3'd1,
     BalancePick   = 3'd2,
     BalanceSelect = 3'd3,
-    BalanceMove   = 3'd4
+    BalanceSwitch = 3'd4,
+    BalanceIssue  = 3'd5,
+    BalanceShort  = 3'd6
   } balance_state_e;
 
   balance_state_e state_q;
@@ -60,6 +73,7 @@ module sx_sched_balance
   logic [GroupIndexW-1:0] first_group;
   chan_t pick_q;
   logic pick_valid_q;
+  logic switch_now;
 
   // Fullest and emptiest phase, lowest number on a tie
   assign low_pair_max = count_i[1] > count_i[0] ? phase_t'(1) : phase_t'(0);
@@ -77,6 +91,8 @@ module sx_sched_balance
   end
 
   assign first_group = lowest_group(group_any_q);
+  assign switch_now = state_q == BalanceSwitch && !abort_i && round_start_i &&
+      round_phase_i == from_q;
 
   always_comb begin
     state_d = state_q;
@@ -93,10 +109,28 @@ module sx_sched_balance
         state_d = BalanceSelect;
       end
       BalanceSelect: begin
-        state_d = BalanceMove;
+        state_d = BalanceSwitch;
       end
-      BalanceMove: begin
-        state_d = BalancePlan;
+
+      // A disable of the moving channel ends the move before its short visit
+      BalanceSwitch: begin
+        if (abort_i) begin
+          state_d = BalancePlan;
+        end else if (switch_now) begin
+          state_d = BalanceIssue;
+        end
+      end
+      BalanceIssue: begin
+        if (abort_i) begin
+          state_d = BalancePlan;
+        end else if (short_issue_i && issue_chan_i == pick_q) begin
+          state_d = BalanceShort;
+        end
+      end
+      BalanceShort: begin
+        if (writeback_i && writeback_chan_i == pick_q) begin
+          state_d = BalancePlan;
+        end
       end
       default: begin
         state_d = BalanceIdle;
@@ -132,21 +166,24 @@ module sx_sched_balance
     end
   end
 
-  assign active_o    = state_q != BalanceIdle;
-  assign release_o   = state_q == BalancePlan && balanced;
-  assign move_o      = state_q == BalanceMove && pick_valid_q;
-  assign move_chan_o = pick_q;
-  assign move_from_o = from_q;
-  assign move_to_o   = to_q;
+  assign active_o      = state_q != BalanceIdle;
+  assign planning_o    = state_q inside {BalancePlan, BalancePick, BalanceSelect};
+  assign release_o     = state_q == BalancePlan && balanced;
+  assign short_armed_o = state_q == BalanceIssue;
+  assign move_o        = switch_now;
+  assign move_chan_o   = pick_q;
+  assign move_from_o   = from_q;
+  assign move_to_o     = to_q;
 
-  // A phase two over another always has a channel to give. The command port
-  // holds the client's enables and disables off while we run, so every plan
-  // starts from phases within one and needs one move at most.
-  `SX_ASSERT(MoveHasChannel, state_q == BalanceMove |-> pick_valid_q)
+  // A phase two over another always has a channel to give, and the command
+  // port holds the client's enables and disables off while we plan. Disables
+  // during the waits only empty phases, so the picked channel stays in the
+  // fullest phase until it moves or is disabled.
+  `SX_ASSERT(MoveHasChannel, state_q == BalanceSwitch |-> pick_valid_q)
   `SX_ASSERT(MoveStillCandidate, move_o |-> candidates[pick_q])
   `SX_ASSERT(MoveChangesPhase, move_o |-> from_q != to_q)
   `SX_ASSERT(StartWhileIdle, start_i |-> state_q == BalanceIdle)
-  `SX_ASSERT(OneMoveEnough, state_q == BalancePlan |-> ##[1:5] state_q == BalanceIdle)
+  `SX_ASSERT(NoStartWhilePlanning, planning_o |-> !start_i && !abort_i)
   `SX_ASSERT_KNOWN(ActiveKnown, active_o)
   `SX_ASSERT_KNOWN(MoveKnown, move_o)
 

@@ -23,7 +23,14 @@ module sx_sched_round
     input  gen_t   [NumChannels-1:0]             gen_i,
     input  logic                                 first_set_i,
     input  chan_t                                first_chan_i,
+    input  logic   [ NumClients-1:0]             short_armed_i,
+    input  chan_t  [ NumClients-1:0]             short_chan_i,
     output logic   [NumChannels-1:0]             in_engine_o,
+    // round starts and short visit issue, for the rebalancers
+    output logic                                 round_start_o,
+    output logic   [     PhaseW-1:0]             round_phase_o,
+    output logic                                 short_issue_o,
+    output chan_t                                issue_chan_o,
     // context read
     output logic                                 ctx_read_o,
     output chan_t                                ctx_chan_o,
@@ -77,6 +84,8 @@ module sx_sched_round
   chan_t read_chan_q;
   gen_t read_gen_q;
   logic read_init_q;
+  logic read_short_q;
+  logic short_issue;
   block_t read_block_q;
   logic read_client_q;
   logic visit_valid_q;
@@ -161,6 +170,17 @@ module sx_sched_round
     end
   end
 
+  // Short visit of a moved channel, its first in the new phase
+  always_comb begin
+    short_issue = 1'b0;
+    for (int k = 0; k < NumClients; k++) begin
+      if (commit && short_armed_i[k] && short_chan_i[k] == cand_q &&
+          round_block_q[PhaseW-1:0] == phase_i[cand_q]) begin
+        short_issue = 1'b1;
+      end
+    end
+  end
+
   // Channel flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,6 +211,7 @@ module sx_sched_round
       read_chan_q   <= '0;
       read_gen_q    <= '0;
       read_init_q   <= 1'b0;
+      read_short_q  <= 1'b0;
       read_block_q  <= '0;
       read_client_q <= 1'b0;
       visit_valid_q <= 1'b0;
@@ -203,6 +224,7 @@ module sx_sched_round
         read_chan_q   <= cand_q;
         read_gen_q    <= gen_i[cand_q];
         read_init_q   <= first_q[cand_q];
+        read_short_q  <= short_issue;
         read_block_q  <= round_block_q;
         read_client_q <= {1'b0, cand_q} >= chan_split_i;
       end else if (ctx_fire_i) begin
@@ -229,6 +251,7 @@ module sx_sched_round
     visit_o.gen         = read_gen_q;
     visit_o.block       = read_block_q;
     visit_o.init        = read_init_q;
+    visit_o.short_group = read_short_q;
     visit_o.tick        = 1'b0;
     visit_o.tick_offset = '0;
     visit_o.cfg         = visit_cfg_q;
@@ -238,6 +261,10 @@ module sx_sched_round
 
   assign visit_valid_o = visit_valid_q;
   assign in_engine_o   = in_engine_q;
+  assign round_start_o = round_start;
+  assign round_phase_o = head.block[PhaseW-1:0];
+  assign short_issue_o = short_issue;
+  assign issue_chan_o  = cand_q;
 
   // Invariants
 `ifdef SX_ASSERTIONS_ON

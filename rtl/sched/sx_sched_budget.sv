@@ -1,0 +1,220 @@
+// Channel masks, generations and the quarter-unit budget. Enables and
+// disables from the executor change the masks and charges here, and each
+// client's rebalancer moves decimated channels between phases. A phase count
+// changes when round membership does, at the enable, the disable or the round
+// start at which a moved channel leaves its old phase.
+
+`include "sx_assert.svh"
+
+module sx_sched_budget
+  import sx_pkg::*;
+  import sx_sched_pkg::*;
+#(
+    localparam int unsigned SumW = QuarterW + 1
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic  [        ChanW:0]                            chan_split_i,
+    // commits from the executor for channel chan_i of client owner_i
+    input  chan_t                                              chan_i,
+    input  logic                                               owner_i,
+    input  logic                                               enable_commit_i,
+    input  logic                                               enable_decim_i,
+    input  logic  [     PhaseW-1:0]                            enable_phase_i,
+    input  logic                                               disable_commit_i,
+    // round and engine events
+    input  logic                                               round_start_i,
+    input  logic  [     PhaseW-1:0]                            round_phase_i,
+    input  logic                                               short_issue_i,
+    input  chan_t                                              issue_chan_i,
+    input  logic                                               writeback_i,
+    input  chan_t                                              writeback_chan_i,
+    // state
+    output logic  [NumChannels-1:0]                            enabled_o,
+    output logic  [NumChannels-1:0]                            decim_o,
+    output logic  [NumChannels-1:0][               PhaseW-1:0] phase_o,
+    output gen_t  [NumChannels-1:0]                            gen_o,
+    output logic  [ NumClients-1:0][PhaseCountW*NumPhases-1:0] phase_count_o,
+    output logic  [ NumClients-1:0][             QuarterW-1:0] cost_o,
+    output logic  [       SumW-1:0]                            total_o,
+    output logic  [ NumClients-1:0]                            balancing_o,
+    output logic  [ NumClients-1:0]                            planning_o,
+    output logic  [ NumClients-1:0]                            short_armed_o,
+    output chan_t [ NumClients-1:0]                            short_chan_o
+);
+
+  typedef logic [PhaseW-1:0] phase_t;
+  typedef logic [PhaseCountW-1:0] phase_count_t;
+  typedef logic [QuarterW-1:0] quarter_t;
+
+  function automatic quarter_t charge_of(logic decimated);
+    return decimated ? QuarterW'(DecimatedCost) : QuarterW'(FullRateCost);
+  endfunction
+
+  logic [NumChannels-1:0] enabled_q;
+  logic [NumChannels-1:0] decim_q;
+  phase_t [NumChannels-1:0] phase_q;
+  gen_t [NumChannels-1:0] gen_q;
+  quarter_t [NumClients-1:0] cost_q;
+  quarter_t [NumClients-1:0] cost_d;
+  logic [SumW-1:0] total_q;
+  logic [SumW-1:0] total_d;
+  phase_count_t [NumClients-1:0][NumPhases-1:0] phase_count_q;
+  phase_count_t [NumClients-1:0][NumPhases-1:0] phase_count_d;
+  quarter_t [NumClients-1:0] held_q;
+  quarter_t [NumClients-1:0] held_d;
+  quarter_t enable_charge;
+  quarter_t release_charge;
+
+  logic [NumClients-1:0] balance_start;
+  logic [NumClients-1:0] balance_abort;
+  logic [NumClients-1:0] balance_release;
+  logic [NumClients-1:0] move;
+  chan_t [NumClients-1:0] move_chan;
+  phase_t [NumClients-1:0] move_from;
+  phase_t [NumClients-1:0] move_to;
+
+  assign enable_charge  = charge_of(enable_decim_i);
+  assign release_charge = charge_of(decim_q[chan_i]);
+
+  // Rebalancers
+  // A decimated disable starts its client's rebalancer when that is idle. One
+  // that lands while a move waits for its round or short visit is picked up by
+  // the plan that follows the move.
+  for (genvar k = 0; k < NumClients; k++) begin : gen_balance
+    assign balance_start[k] = disable_commit_i && decim_q[chan_i] && owner_i == 1'(k) &&
+        !balancing_o[k];
+    assign balance_abort[k] = disable_commit_i && owner_i == 1'(k) && chan_i == short_chan_o[k];
+
+    sx_sched_balance #(
+        .Client(1'(k))
+    ) u_balance (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .chan_split_i    (chan_split_i),
+        .start_i         (balance_start[k]),
+        .abort_i         (balance_abort[k] && balancing_o[k] && !planning_o[k]),
+        .round_start_i   (round_start_i),
+        .round_phase_i   (round_phase_i),
+        .short_issue_i   (short_issue_i),
+        .issue_chan_i    (issue_chan_i),
+        .writeback_i     (writeback_i),
+        .writeback_chan_i(writeback_chan_i),
+        .enabled_i       (enabled_q),
+        .decim_i         (decim_q),
+        .phase_i         (phase_q),
+        .count_i         (phase_count_q[k]),
+        .active_o        (balancing_o[k]),
+        .planning_o      (planning_o[k]),
+        .release_o       (balance_release[k]),
+        .short_armed_o   (short_armed_o[k]),
+        .move_o          (move[k]),
+        .move_chan_o     (move_chan[k]),
+        .move_from_o     (move_from[k]),
+        .move_to_o       (move_to[k])
+    );
+
+    assign short_chan_o[k] = move_chan[k];
+  end
+
+  // Charges and counts
+  // A decimated disable keeps its quarter unit charged in held_q until the
+  // client's phases are within one again.
+  always_comb begin
+    phase_count_d = phase_count_q;
+    cost_d        = cost_q;
+    total_d       = total_q;
+    held_d        = held_q;
+
+    if (enable_commit_i) begin
+      cost_d[owner_i] = cost_d[owner_i] + enable_charge;
+      total_d         = total_d + SumW'(enable_charge);
+      if (enable_decim_i) begin
+        phase_count_d[owner_i][enable_phase_i] = phase_count_d[owner_i][enable_phase_i] + 1'b1;
+      end
+    end
+
+    if (disable_commit_i) begin
+      if (decim_q[chan_i]) begin
+        held_d[owner_i] = held_d[owner_i] + release_charge;
+        phase_count_d[owner_i][phase_q[chan_i]] = phase_count_d[owner_i][phase_q[chan_i]] - 1'b1;
+      end else begin
+        cost_d[owner_i] = cost_d[owner_i] - release_charge;
+        total_d         = total_d - SumW'(release_charge);
+      end
+    end
+
+    for (int k = 0; k < NumClients; k++) begin
+      if (move[k]) begin
+        phase_count_d[k][move_from[k]] = phase_count_d[k][move_from[k]] - 1'b1;
+        phase_count_d[k][move_to[k]]   = phase_count_d[k][move_to[k]] + 1'b1;
+      end
+      if (balance_release[k]) begin
+        cost_d[k] = cost_d[k] - held_q[k];
+        total_d   = total_d - SumW'(held_q[k]);
+        held_d[k] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q     <= '0;
+      decim_q       <= '0;
+      phase_q       <= '0;
+      gen_q         <= '0;
+      cost_q        <= '0;
+      total_q       <= '0;
+      phase_count_q <= '0;
+      held_q        <= '0;
+    end else begin
+      cost_q        <= cost_d;
+      total_q       <= total_d;
+      phase_count_q <= phase_count_d;
+      held_q        <= held_d;
+      if (enable_commit_i) begin
+        enabled_q[chan_i] <= 1'b1;
+        decim_q[chan_i]   <= enable_decim_i;
+        gen_q[chan_i]     <= gen_q[chan_i] + 1'b1;
+        if (enable_decim_i) begin
+          phase_q[chan_i] <= enable_phase_i;
+        end
+      end
+      if (disable_commit_i) begin
+        enabled_q[chan_i] <= 1'b0;
+      end
+      for (int k = 0; k < NumClients; k++) begin
+        if (move[k]) begin
+          phase_q[move_chan[k]] <= move_to[k];
+        end
+      end
+    end
+  end
+
+  assign enabled_o = enabled_q;
+  assign decim_o   = decim_q;
+  assign phase_o   = phase_q;
+  assign gen_o     = gen_q;
+  assign cost_o    = cost_q;
+  assign total_o   = total_q;
+
+  for (genvar k = 0; k < NumClients; k++) begin : gen_counts
+    assign phase_count_o[k] = phase_count_q[k];
+  end
+
+  `SX_ASSERT(NoCommitTogether, !(enable_commit_i && disable_commit_i))
+  `SX_ASSERT(EnableOfDisabled, enable_commit_i |-> !enabled_q[chan_i])
+  `SX_ASSERT(DisableOfEnabled, disable_commit_i |-> enabled_q[chan_i])
+  `SX_ASSERT(EnableNotBalancing, enable_commit_i |-> !balancing_o[owner_i])
+  `SX_ASSERT(DecimatedDisableNotPlanning,
+             disable_commit_i && decim_q[chan_i] |-> !planning_o[owner_i])
+  `SX_ASSERT(MoveNotDisabled, !(move[0] && balance_abort[0]) && !(move[1] && balance_abort[1]))
+  `SX_ASSERT(TotalMatchesCosts, total_q == SumW'(cost_q[0]) + SumW'(cost_q[1]))
+  `SX_ASSERT(TotalWithinBudget, total_q <= SumW'(TotalQuarters))
+  `SX_ASSERT(MovesStayInClient0, move[0] |-> {1'b0, move_chan[0]} < chan_split_i)
+  `SX_ASSERT(MovesStayInClient1, move[1] |-> {1'b0, move_chan[1]} >= chan_split_i)
+  `SX_ASSERT(HeldOnlyWhileBalancing0, held_q[0] != '0 |-> balancing_o[0])
+  `SX_ASSERT(HeldOnlyWhileBalancing1, held_q[1] != '0 |-> balancing_o[1])
+  `SX_ASSERT_KNOWN(EnabledKnown, enabled_o)
+
+endmodule

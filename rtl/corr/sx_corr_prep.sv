@@ -159,8 +159,7 @@ module sx_corr_prep
     logic [3:0] slot;
 
     behind = fill_block_i - visit_q.block;
-    readable = behind != '0 &&
-        behind <= block_t'(visit_q.cfg.decim ? ReadableBehind - 3 : ReadableBehind);
+    readable = behind != '0 && behind <= block_t'(ReadableBehind) + 1'b1 - block_t'(visit_blocks_q);
     for (int unsigned j = 0; j < 4; j++) begin
       low  = visit_q.block[11:0] - 12'(j);
       slot = low[3:0];

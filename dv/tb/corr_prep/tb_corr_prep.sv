@@ -50,8 +50,6 @@ module tb_corr_prep;
   logic prep_valid;
   logic prep_ready;
   prep_t prep;
-  logic span_dump_valid;
-  dump_t span_dump;
   logic code_req_valid;
   logic code_req_ready;
   logic code_req_we;
@@ -78,8 +76,6 @@ module tb_corr_prep;
       .prep_valid_o      (prep_valid),
       .prep_ready_i      (prep_ready),
       .prep_o            (prep),
-      .span_dump_valid_o (span_dump_valid),
-      .span_dump_o       (span_dump),
       .code_req_valid_i  (code_req_valid),
       .code_req_ready_o  (code_req_ready),
       .code_req_we_i     (code_req_we),
@@ -102,7 +98,6 @@ module tb_corr_prep;
 
   visit_t send_q[$];
   tb_expect expect_q[$];
-  dump_t dump_q[$];
   longint accept_cycle_q[$];
   host_expect_t host_q[$];
   logic [CodeWordW-1:0] search_q[$];
@@ -119,7 +114,7 @@ module tb_corr_prep;
 
   // Results
   int visits_checked = 0;
-  int dumps_checked = 0;
+  int skips_checked = 0;
   int host_reads_checked = 0;
   int host_writes = 0;
   int search_reads_checked = 0;
@@ -140,7 +135,11 @@ module tb_corr_prep;
   int cover_compute = 0;
   int cover_noop = 0;
   int cover_void = 0;
-  int cover_void_two_dumps = 0;
+  int cover_void_boundary = 0;
+  int cover_short = 0;
+  int cover_short_one = 0;
+  int cover_short_void = 0;
+  int cover_noop_command = 0;
   int cover_span_one = 0;
   int cover_span_big = 0;
   int cover_span_wrap24 = 0;
@@ -187,16 +186,24 @@ module tb_corr_prep;
       VisitNoop: cover_noop++;
       default: cover_void++;
     endcase
-    if (e.p.mode == VisitVoid && e.dumps.size() == 2) cover_void_two_dumps++;
+    if (e.p.mode == VisitVoid && e.void_crossed != 0) cover_void_boundary++;
+    if (e.short_blocks != 0) cover_short++;
+    if (e.short_blocks == 1) cover_short_one++;
+    if (e.short_blocks != 0 && e.p.mode == VisitVoid) cover_short_void++;
+    if (e.p.mode == VisitNoop && !v.init && (v.ctl.carr_pending || v.ctl.slew_pending))
+      cover_noop_command++;
+    if (e.crossed != 0 || e.void_crossed != 0) skips_checked++;
     if (e.span_blocks == 1) cover_span_one++;
     if (e.span_blocks >= (1 << 20)) cover_span_big++;
     if (e.span_blocks >= (1 << 24)) cover_span_wrap24++;
     if (e.span_blocks != 0 && e.crossed == 0) cover_span_no_boundary++;
-    if (e.span_blocks != 0 && e.crossed != 0 && !e.p.nco.epoch_span) cover_span_on_boundary++;
+    if (e.span_blocks != 0 && e.crossed != 0 &&
+        longint'(e.p.nco.code_chip) % (longint'(v.cfg.dump_len_m1) + 1) == 0 &&
+        e.p.nco.code_frac == 0 && !e.slewed)
+      cover_span_on_boundary++;
     if (e.span_blocks != 0 && e.crossed > 65536) cover_skipped_saturated++;
     if (e.slewed) cover_slew++;
-    if (e.p.mode != VisitNoop && v.ctl.carr_cmd != (v.init ? v.ctl.carr_cmd : v.nco.carr_applied))
-      cover_carrier++;
+    if (!v.init && v.ctl.carr_pending) cover_carrier++;
     if (v.init && !e.p.nco.epoch_invalid && e.p.mode == VisitCompute && e.span_blocks == 0)
       cover_init_valid++;
     if (v.init && e.p.nco.epoch_invalid) cover_init_invalid++;
@@ -227,13 +234,14 @@ module tb_corr_prep;
       cover_outside++;
   endfunction
 
-  // The engine model runs the whole visit on zero samples. Its dumps start
-  // with the span dumps, and its written-back state is our state advanced
-  // across the block, with one more dump if the block holds a boundary.
+  // The engine model runs the whole visit on zero samples. A span or void
+  // visit never dumps, and its written-back state is our state advanced
+  // across the visit's blocks, with one dump if they hold a boundary.
   function automatic void cross_check(visit_t v, tb_expect e);
     sx_ref_result res;
     nco_t want;
     int m;
+    longint samples;
     longint len;
     longint slen;
     longint r;
@@ -245,30 +253,27 @@ module tb_corr_prep;
       fail($sformatf("reference mode %s, engine model %s", e.p.mode.name(), res.mode.name()));
       return;
     end
-    for (int j = 0; j < e.dumps.size(); j++) begin
-      if (j >= res.dumps.size() || res.dumps[j].d != e.dumps[j]) begin
-        fail($sformatf("reference span dump %0d differs from the engine model", j));
-        return;
-      end
-    end
 
     want = e.p.nco;
     if (e.p.mode == VisitCompute) begin
       m = v.cfg.decim ? 4 : 1;
+      samples = 256 * longint'(e.p.blocks) / m;
       len = longint'(v.cfg.prim_len_m1) + 1;
       slen = longint'(v.cfg.sec_len_m1) + 1;
-      want.carr_phase = CarrPhaseW'(longint'(want.carr_phase) + 256 * phase_step(want, m));
-      want.carr_freq =
-          CarrFreqW'(longint'($signed(want.carr_freq)) + m * longint'($signed(v.ctl.carr_rate)));
-      r = longint'(want.code_frac) + 256 * longint'(v.ctl.code_rate) * m;
+      want.carr_phase = CarrPhaseW'(longint'(want.carr_phase) + samples * phase_step(want, m));
+      want.carr_freq = CarrFreqW'(longint'($signed(want.carr_freq)) +
+                                  longint'(e.p.blocks) * longint'($signed(v.ctl.carr_rate)));
+      r = longint'(want.code_frac) + samples * longint'(v.ctl.code_rate) * m;
       t = longint'(want.code_chip) + (r >> 32);
       want.code_frac = CodeFracW'(r);
       want.code_chip = ChipW'(t % len);
       if (t >= len) want.sec_index = SecW'((longint'(want.sec_index) + 1) % slen);
       want.next_block = block_t'(longint'(v.block) + 1);
-      if (res.dumps.size() == e.dumps.size() + 1) begin
-        if (res.dumps[e.dumps.size()].d != epoch_dump(v, e.p.nco, longint'(e.p.nco.skipped))) begin
-          fail("epoch closed in the block differs from the engine model");
+      if (res.dumps.size() == 1) begin
+        if (res.dumps[0].d.epoch != e.p.nco.epoch || res.dumps[0].d.skipped != e.p.nco.skipped ||
+            res.dumps[0].d.invalid != e.p.nco.epoch_invalid ||
+            res.dumps[0].d.span != e.p.nco.epoch_span) begin
+          fail("epoch closed in the visit differs from the engine model");
         end
         want.epoch = want.epoch + 1'b1;
         want.acc = '0;
@@ -277,16 +282,12 @@ module tb_corr_prep;
         want.epoch_span = 1'b0;
         want.skipped = '0;
         want.taps_n = v.cfg.taps_n;
-      end else if (res.dumps.size() != e.dumps.size()) begin
-        fail($sformatf(
-             "engine model gives %0d dumps, reference %0d span dumps",
-             res.dumps.size(),
-             e.dumps.size()
-             ));
+      end else if (res.dumps.size() != 0) begin
+        fail($sformatf("engine model gives %0d dumps for one visit", res.dumps.size()));
       end
-    end else if (res.dumps.size() != e.dumps.size()) begin
-      fail($sformatf("engine model gives %0d dumps, reference %0d", res.dumps.size(), e.dumps.size()
-           ));
+    end else if (res.dumps.size() != 0) begin
+      fail($sformatf(
+           "engine model dumps %0d times on a visit that computes nothing", res.dumps.size()));
     end
     if (res.nco != want) begin
       fail($sformatf("reference state differs from the engine model (mode %s)", e.p.mode.name()));
@@ -301,7 +302,6 @@ module tb_corr_prep;
     cover_visit(v, e);
     cover_outside_reads(v, e);
     expect_q.push_back(e);
-    foreach (e.dumps[j]) dump_q.push_back(e.dumps[j]);
     accept_cycle_q.push_back(cycle);
   endfunction
 
@@ -340,9 +340,9 @@ module tb_corr_prep;
     if (got.nco.acc != want.nco.acc) s = {s, " acc"};
     if (got.nco.skipped != want.nco.skipped) s = {s, " skipped"};
     if (got.nco.taps_n != want.nco.taps_n) s = {s, " taps"};
-    if ({got.nco.carr_applied, got.nco.slew_applied} !=
-        {want.nco.carr_applied, want.nco.slew_applied})
-      s = {s, " applied"};
+    if (got.trk != want.trk) s = {s, " trk"};
+    if (got.code_rate != want.code_rate || got.carr_rate != want.carr_rate) s = {s, " rates"};
+    if (got.blocks != want.blocks) s = {s, $sformatf(" blocks %0d/%0d", got.blocks, want.blocks)};
     if (s == "") s = " other fields";
     return s;
   endfunction
@@ -369,11 +369,11 @@ module tb_corr_prep;
     end
   end
 
-  // Compute side: takes preparations and span dumps
+  // Compute side: takes preparations
   always @(posedge clk) begin
     if (!rst_n) begin
       prep_ready <= 1'b0;
-      if (prep_valid || span_dump_valid || visit_ready || code_req_ready || search_req_ready ||
+      if (prep_valid || visit_ready || code_req_ready || search_req_ready ||
           code_rsp_valid || search_rsp_valid) begin
         fail("a port is open or valid in reset");
       end
@@ -394,7 +394,17 @@ module tb_corr_prep;
             got.sec_window   = e.p.sec_window;
           end
           if (got !== e.p) begin
-            fail($sformatf("chan %0d block %0h:%s", e.p.chan, e.p.block, prep_diff(got, e.p)));
+            fail($sformatf(
+                 "chan %0d block %0h (decim %0d, span %0d, short %0d):%s",
+                 e.p.chan,
+                 e.p.block,
+                 e.p.decim,
+                 e.span_blocks,
+                 e.short_blocks,
+                 prep_diff(
+                     got, e.p
+                 )
+                 ));
           end
           visits_checked++;
           if (ready_mode == ReadyAlways && measure_latency) begin
@@ -407,24 +417,6 @@ module tb_corr_prep;
         end
         consumer_takes++;
         consumer_next = cycle + VisitPeriod;
-      end
-
-      if (span_dump_valid) begin
-        if (dump_q.size() == 0) begin
-          fail("span dump without an expected one");
-        end else if (span_dump !== dump_q[0]) begin
-          fail($sformatf(
-               "span dump chan %0d epoch %0d differs (skipped %0d/%0d)",
-               span_dump.chan,
-               span_dump.epoch,
-               span_dump.skipped,
-               dump_q[0].skipped
-               ));
-          void'(dump_q.pop_front());
-        end else begin
-          void'(dump_q.pop_front());
-          dumps_checked++;
-        end
       end
 
       case (ready_mode)
@@ -569,10 +561,6 @@ module tb_corr_prep;
         quiet++;
       else quiet = 0;
     end
-    if (dump_q.size() != 0) begin
-      fail($sformatf("%0d span dumps missing", dump_q.size()));
-      dump_q.delete();
-    end
   endtask
 
   // Reset in mid-traffic, asserted and released between clock edges
@@ -582,7 +570,6 @@ module tb_corr_prep;
     rst_n = 1'b0;
     resets++;
     expect_q.delete();
-    dump_q.delete();
     accept_cycle_q.delete();
     send_q.delete();
     for (int j = 0; j < visits_after; j++) send_q.push_back(random_visit(ring, part));
@@ -640,7 +627,8 @@ module tb_corr_prep;
     v.cfg.data_base = CodeAddrW'(200);
     v.cfg.sec_base = CodeAddrW'(300);
     v.ctl.code_rate = '0;
-    v.ctl.slew_cmd = v.nco.slew_applied;
+    v.ctl.slew_pending = 1'b0;
+    v.short_group = 1'b0;
     v.nco.code_chip = ChipW'(992);
     v.nco.sec_index = SecW'(64);
     v.block = block_t'(ring.fill - 1);
@@ -734,7 +722,7 @@ module tb_corr_prep;
     $display("%0d cycles, %0d errors", cycle, errors);
     require("visits checked", visits_checked, num_batches);
     require("cross-checked with the model", cross_checked, num_batches);
-    require("span dumps checked", dumps_checked, 100);
+    require("skipped counts checked", skips_checked, 100);
     require("host reads checked", host_reads_checked, 1000);
     require("host writes", host_writes, CodeWords);
     require("search reads checked", search_reads_checked, 100);
@@ -744,7 +732,11 @@ module tb_corr_prep;
     require("compute visits", cover_compute, 100);
     require("no-op visits", cover_noop, 50);
     require("void visits", cover_void, 50);
-    require("void visits with two dumps", cover_void_two_dumps, 1);
+    require("void visits over a boundary", cover_void_boundary, 1);
+    require("short visits", cover_short, 30);
+    require("short visits of one block", cover_short_one, 5);
+    require("short void visits", cover_short_void, 1);
+    require("commands on no-op visits", cover_noop_command, 10);
     require("one-block spans", cover_span_one, 10);
     require("spans of 2^20 blocks or more", cover_span_big, 10);
     require("spans past 2^24 blocks", cover_span_wrap24, 5);

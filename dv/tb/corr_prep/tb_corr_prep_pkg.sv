@@ -41,44 +41,22 @@ package tb_corr_prep_pkg;
   // Expected output of one visit
   class tb_expect;
     prep_t p;
-    dump_t dumps[$];
     bit cross_check;
     int span_blocks;
     longint crossed;
     bit slewed;
-    bit void_dump;
+    longint void_crossed;
+    int short_blocks;
   endclass
-
-  // Epoch reported by a dump: taps outside 4 - N .. 4 + N read as zero
-  function automatic dump_t epoch_dump(visit_t v, nco_t n, longint skipped);
-    dump_t d;
-    d = '0;
-    d.chan = v.chan;
-    d.client = v.client;
-    d.gen = v.gen;
-    d.epoch = n.epoch;
-    d.taps_n = n.taps_n;
-    d.invalid = n.epoch_invalid;
-    d.saturated = n.epoch_sat;
-    d.span = n.epoch_span;
-    d.skipped = 16'(skipped);
-    d.rec_raw = v.cfg.rec_raw;
-    for (int j = 0; j < NumCorr; j++) begin
-      if (j == NumTaps || (j >= 4 - int'(n.taps_n) && j <= 4 + int'(n.taps_n))) begin
-        d.corr[j] = n.acc[j];
-      end
-    end
-    return d;
-  endfunction
 
   // Carrier phase step per channel sample
   function automatic longint phase_step(nco_t n, int m);
     return ((longint'($signed(n.carr_freq)) * m) >>> 16) & Mask32;
   endfunction
 
-  // Span advance across K blocks, as the engine page defines it
-  function automatic longint span(visit_t v, ref nco_t n, input longint blocks, input int m,
-                                  tb_expect e);
+  // Span advance across K blocks, as the engine page defines it. It dumps
+  // nothing and adds the epochs it drops to the skipped count.
+  function automatic longint span(visit_t v, ref nco_t n, input longint blocks, input int m);
     longint k;
     longint samples;
     longint len;
@@ -88,7 +66,6 @@ package tb_corr_prep_pkg;
     longint t;
     longint x;
     longint skipped;
-    dump_t  d;
 
     k = blocks & Mask24;
     samples = 256 * k / m;
@@ -106,29 +83,21 @@ package tb_corr_prep_pkg;
     n.code_frac = CodeFracW'(r);
     n.sec_index = SecW'((longint'(n.sec_index) + t / len) % slen);
 
-    if (x == 0) begin
-      n.epoch_invalid = 1'b1;
-      n.epoch_span = 1'b1;
-      return x;
-    end
-
-    skipped = x - 1 > 65535 ? 65535 : x - 1;
     n.epoch_invalid = 1'b1;
     n.epoch_span = 1'b1;
-    d = epoch_dump(v, n, skipped);
-    e.dumps.push_back(d);
+    if (x == 0) return x;
+
+    skipped = longint'(n.skipped) + x;
+    n.skipped = SkippedW'(skipped > 65535 ? 65535 : skipped);
     n.epoch = EpochW'(longint'(n.epoch) + x);
     n.acc = '0;
     n.epoch_sat = 1'b0;
-    n.skipped = '0;
     n.taps_n = v.cfg.taps_n;
-    n.epoch_invalid = !(longint'(n.code_chip) % dlen == 0 && n.code_frac == 0);
-    n.epoch_span = n.epoch_invalid;
     return x;
   endfunction
 
-  // Steps 1 to 5 of a visit, the state at the first sample of b0, the
-  // windows and the span dumps
+  // Steps 1 to 5 of a visit, the state at the first sample of b0 and the
+  // windows
   function automatic tb_expect prepare(visit_t v, tb_ring ring, sx_ref_code_mem mem, part_t part);
     tb_expect e;
     nco_t n;
@@ -139,6 +108,7 @@ package tb_corr_prep_pkg;
     longint b0;
     longint b1;
     int ahead;
+    int blocks;
     bit all_readable;
     longint position;
 
@@ -161,42 +131,46 @@ package tb_corr_prep_pkg;
       n.code_frac = v.cfg.init_frac;
       n.sec_index = v.cfg.init_sec;
       n.next_block = v.cfg.start_block;
-      n.carr_applied = v.ctl.carr_cmd;
-      n.slew_applied = v.ctl.slew_cmd;
       n.taps_n = v.cfg.taps_n;
       n.epoch_invalid = !(longint'(v.cfg.init_chip) % dlen == 0 && v.cfg.init_frac == 0);
     end
 
-    // Block numbers are 32 bits, so "before" is a signed 32-bit difference
-    ahead = int'(32'(b0 - longint'(n.next_block)));
+    // Block numbers are 32 bits, so "before" is a signed 32-bit difference.
+    // A short visit starts at the next block when that lies inside the group.
+    ahead  = int'(32'(b0 - longint'(n.next_block)));
+    blocks = m;
+    if (v.short_group && v.cfg.decim && ahead >= -3 && ahead <= -1) begin
+      blocks = 4 + ahead;
+      b0 = longint'(n.next_block);
+      e.short_blocks = blocks;
+      ahead = 0;
+    end
+
+    if (ahead > 0) begin
+      e.span_blocks = ahead;
+      e.crossed = span(v, n, longint'(ahead), m);
+    end
+
+    // Commands, also on a no-op visit
+    if (!v.init && v.ctl.carr_pending) begin
+      n.carr_freq = v.ctl.carr_freq;
+    end
+    if (!v.init && v.ctl.slew_pending) begin
+      position = longint'(n.code_chip) * Two32 + longint'(n.code_frac) +
+          longint'($signed(v.ctl.slew)) * 65536;
+      position = mod_pos(position, len * Two32);
+      n.code_chip = ChipW'(position >> 32);
+      n.code_frac = CodeFracW'(position);
+      n.epoch_invalid = 1'b1;
+      e.slewed = 1'b1;
+    end
 
     if (ahead < 0) begin
       e.p.mode = VisitNoop;
     end else begin
-      if (ahead > 0) begin
-        e.span_blocks = ahead;
-        e.crossed = span(v, n, longint'(ahead), m, e);
-      end
-
-      // Commands
-      if (v.ctl.carr_cmd != n.carr_applied) begin
-        n.carr_freq = v.ctl.carr_freq;
-        n.carr_applied = v.ctl.carr_cmd;
-      end
-      if (v.ctl.slew_cmd != n.slew_applied) begin
-        position = longint'(n.code_chip) * Two32 + longint'(n.code_frac) +
-            longint'($signed(v.ctl.slew)) * 65536;
-        position = mod_pos(position, len * Two32);
-        n.code_chip = ChipW'(position >> 32);
-        n.code_frac = CodeFracW'(position);
-        n.epoch_invalid = 1'b1;
-        n.slew_applied = v.ctl.slew_cmd;
-        e.slewed = 1'b1;
-      end
-
       // Void check
       all_readable = 1'b1;
-      for (int j = 0; j < m; j++) begin
+      for (int j = 0; j < blocks; j++) begin
         if (!ring.readable((b0 + j) & Mask32)) all_readable = 1'b0;
       end
 
@@ -220,16 +194,14 @@ package tb_corr_prep_pkg;
           );
         end
       end else begin
-        int dumps_before;
         e.p.mode = VisitVoid;
-        dumps_before = e.dumps.size();
-        void'(span(v, n, m, m, e));
-        e.void_dump  = e.dumps.size() > dumps_before;
+        e.void_crossed = span(v, n, blocks, m);
         n.next_block = block_t'(b1 + 1);
       end
     end
 
     e.p.spanned = ahead > 0;
+    e.p.blocks = 3'(v.cfg.decim ? blocks : 1);
     e.p.chan = v.chan;
     e.p.client = v.client;
     e.p.gen = v.gen;
@@ -244,6 +216,14 @@ package tb_corr_prep_pkg;
     e.p.taps_n = v.cfg.taps_n;
     e.p.rec_raw = v.cfg.rec_raw;
     e.p.carr_rate = v.ctl.carr_rate;
+    e.p.code_rate = v.ctl.code_rate;
+    e.p.trk.boc = v.cfg.boc;
+    e.p.trk.pilot = v.cfg.pilot;
+    e.p.trk.dump_len_m1 = v.cfg.dump_len_m1;
+    e.p.trk.coh_k = v.cfg.coh_k;
+    e.p.trk.coh_offset = v.cfg.coh_offset;
+    e.p.trk.loop = v.cfg.loop;
+    e.p.trk.loop_bw = v.cfg.loop_bw;
     e.p.carr_step = CarrPhaseW'(phase_step(n, m));
     e.p.code_step = CodeFracW'(longint'(v.ctl.code_rate) * m);
     e.p.chips_to_boundary = (ChipW + 1)'(dlen - longint'(n.code_chip) % dlen);
@@ -395,6 +375,9 @@ package tb_corr_prep_pkg;
     v.cfg.taps_n = TapsW'($urandom_range(2, 4));
     v.cfg.coh_k = 5'($urandom_range(1, 20));
     v.cfg.rec_raw = 1'($urandom());
+    v.cfg.coh_offset = 5'($urandom());
+    v.cfg.loop = {4'b0, 28'($urandom())};
+    v.cfg.loop_bw = {2'b0, 30'($urandom())};
     v.cfg.init_chip = chance(40) ? ChipW'(dlen * pick_range(0, len / dlen - 1)) : pick_chip(len);
     v.cfg.init_sec = pick_sec(slen);
     v.cfg.init_frac = chance(40) ? '0 : pick_frac();
@@ -417,8 +400,8 @@ package tb_corr_prep_pkg;
       2: v.ctl.slew = {16'($signed($urandom_range(64)) - 32), 16'h0};
       default: v.ctl.slew = $urandom();
     endcase
-    v.ctl.carr_cmd = CmdNumW'($urandom());
-    v.ctl.slew_cmd = CmdNumW'($urandom());
+    v.ctl.carr_pending = chance(40);
+    v.ctl.slew_pending = chance(40);
 
     v.nco.carr_phase = $urandom();
     v.nco.carr_freq = {$urandom(), $urandom()};
@@ -426,13 +409,11 @@ package tb_corr_prep_pkg;
     v.nco.code_frac = pick_frac();
     v.nco.sec_index = pick_sec(slen);
     v.nco.epoch = chance(10) ? '1 - EpochW'($urandom_range(3)) : $urandom();
-    v.nco.carr_applied = chance(60) ? v.ctl.carr_cmd : CmdNumW'($urandom());
-    v.nco.slew_applied = chance(60) ? v.ctl.slew_cmd : CmdNumW'($urandom());
     v.nco.taps_n = TapsW'($urandom_range(2, 4));
     v.nco.epoch_invalid = 1'($urandom());
     v.nco.epoch_sat = 1'($urandom());
     v.nco.epoch_span = 1'($urandom());
-    v.nco.skipped = 16'($urandom());
+    v.nco.skipped = chance(20) ? SkippedW'(65535 - $urandom_range(3)) : SkippedW'($urandom());
     for (int j = 0; j < NumCorr; j++) begin
       v.nco.acc[j].i = AccW'($urandom());
       v.nco.acc[j].q = AccW'($urandom());
@@ -450,6 +431,11 @@ package tb_corr_prep_pkg;
     v.block = block_t'(ring.fill - behind);
     b0 = (longint'(v.block) - (m - 1)) & Mask32;
     next = (b0 - pick_ahead(v.cfg.decim)) & Mask32;
+
+    // Short visit of a moved channel, mostly with the next block inside the
+    // group
+    v.short_group = v.cfg.decim && chance(30);
+    if (v.short_group && chance(70)) next = (b0 + $urandom_range(1, 3)) & Mask32;
     // A one-block span or void block that ends exactly on a boundary: C is
     // whole chips per block, and the code lands on a multiple of D
     if (chance(4)) begin
@@ -460,7 +446,8 @@ package tb_corr_prep_pkg;
       b0 = longint'(v.block);
       next = (b0 - $urandom_range(1)) & Mask32;
       v.ctl.code_rate = CodeRateW'(chips << 24);
-      v.ctl.slew_cmd = v.nco.slew_applied;
+      v.ctl.slew_pending = 1'b0;
+      v.short_group = 1'b0;
       v.nco.code_frac = '0;
       v.nco.code_chip = ChipW'(mod_pos(dlen * pick_range(1, len / dlen) - chips, len));
     end

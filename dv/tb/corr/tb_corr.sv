@@ -113,6 +113,7 @@ module tb_corr;
   bit busy[NumChannels];
   gen_t generation[NumChannels];
   int phase_of[NumChannels];
+  bit short_next[NumChannels];
   bit void_plan[longint];
   int seed;
   bit trace;
@@ -136,6 +137,8 @@ module tb_corr;
   int count_noop;
   int count_void;
   int count_two_dumps;
+  int count_skipped_dumps;
+  int count_short;
 
   typedef struct {
     bit we;
@@ -198,8 +201,14 @@ module tb_corr;
         expected = e.dump.pop_front();
         if (dump !== expected)
           fail($sformatf(
-               "dump channel %0d\n  expected %s\n  observed %s",
+               "dump channel %0d (trk %h/%h freq %h/%h rate %h/%h)\n  expected %s\n  observed %s",
                dump.chan,
+               expected.trk,
+               dump.trk,
+               expected.carr_freq,
+               dump.carr_freq,
+               expected.code_rate,
+               dump.code_rate,
                dump_fields(
                    expected
                ),
@@ -278,6 +287,8 @@ module tb_corr;
         if (t.expected.dumps[k].d.saturated) count_saturated++;
       end
       if (t.expected.dumps.size() > 1) count_two_dumps++;
+      foreach (t.expected.dumps[k]) if (t.expected.dumps[k].d.skipped != 0) count_skipped_dumps++;
+      if (t.v.short_group) count_short++;
       if (t.expected.tick_valid) expect_of[t.ch.chan].tick.push_back(t.expected.tick);
       if (trace)
         $display(
@@ -413,11 +424,14 @@ module tb_corr;
 
   // Sequence helpers
   task automatic request(sx_ref_channel ch, longint block, bit with_tick = 1'b0,
-                         int tick_offset = 0);
+                         int tick_offset = 0, bit short_group = 1'b0);
     tb_visit t;
     // Visits name only blocks at least two behind the block being filled
     while (next_block <= block + 1) write_block(next_block);
-    t = new(ch, block, with_tick, tick_offset);
+    t = new(ch, block, with_tick, tick_offset, short_group);
+    // The scheduler's context read clears the pending bits
+    ch.ctl.carr_pending = 1'b0;
+    ch.ctl.slew_pending = 1'b0;
     for (longint b = t.first_block; b <= t.last_block; b++)
       if (ring.aliased(b)) begin
         $display("note: visit of channel %0d at block %0d skipped, its tag is aliased", ch.chan,
@@ -597,7 +611,8 @@ module tb_corr;
           int offset;
           with_tick = $urandom_range(99) < tick_percent;
           offset = chans[k].cfg.decim ? 4 * $urandom_range(255) : $urandom_range(255);
-          request(chans[k], b, with_tick, offset);
+          request(chans[k], b, with_tick, offset, short_next[chans[k].chan]);
+          short_next[chans[k].chan] = 1'b0;
         end
       end
       while (next_block <= b) write_block(next_block);
@@ -722,8 +737,10 @@ module tb_corr;
     $display("checks %0d: nco %0d, dumps %0d, ticks %0d, code %0d, search %0d", checks, count_nco,
              count_dump, count_tick, count_code, count_search);
     $display(
-        "coverage: span dumps %0d, saturated dumps %0d, no-op %0d, void %0d, two-dump visits %0d",
-        count_span_dumps, count_saturated, count_noop, count_void, count_two_dumps);
+        "coverage: span dumps %0d, skipped counts %0d, saturated dumps %0d, no-op %0d, void %0d, short %0d",
+        count_span_dumps, count_skipped_dumps, count_saturated, count_noop, count_void,
+        count_short);
+    if (count_two_dumps != 0) fail($sformatf("%0d visits with two dumps", count_two_dumps));
     $display("throughput: %0d back-to-back visits, longest interval %0d cycles", back_to_back,
              max_interval);
     if (max_interval > int'(VisitCycles))
@@ -732,7 +749,7 @@ module tb_corr;
     if (!$test$plusargs("case=")) begin
       if (back_to_back < 100) fail("too few back-to-back visits to measure the visit rate");
       if (count_span_dumps == 0 || count_saturated == 0 || count_noop == 0 || count_void == 0 ||
-          count_two_dumps == 0)
+          count_skipped_dumps == 0 || count_short < 6)
         fail("a directed case did not reach its condition");
     end
     if (errors == 0 && checks > 0) $display("TEST PASSED");

@@ -1208,6 +1208,68 @@ task automatic case_reset();
   wait_quiet("reset");
 endtask
 
+// Decimated channels moved to each other phase, under a rate ramp. The first
+// visit in the new phase is short, so every block enters the epochs once.
+task automatic case_short();
+  sx_ref_channel chans[$];
+  longint start;
+  sig   = new(SigRandom, longint'(seed) + 29);
+  start = next_block + 1;
+  for (int k = 0; k < 3; k++) begin
+    chans.push_back(make_channel(
+                    40 + k,
+                    1'(k),
+                    1'b1,
+                    1'(k == 1),
+                    1023,
+                    33,
+                    1,
+                    900,
+                    950,
+                    990,
+                    $urandom_range(
+                        1000
+                    ),
+                    0,
+                    $urandom(),
+                    $urandom(),
+                    start,
+                    2 + k,
+                    freq_word(
+                        1500.0 * (k - 1)
+                    ),
+                    400000 * (k - 1) + 777,
+                    rate_word(
+                        1500.0 * (k - 1))
+                    ));
+    phase_of[40+k] = k;
+  end
+  rounds(chans, 12);
+
+  // Moves by one, two, three and two blocks. As in the scheduler, a channel
+  // changes phase right after a round of its old phase has visited it.
+  for (int step = 1; step <= 4; step++) begin
+    int todo[int];
+    foreach (chans[k]) todo[chans[k].chan] = step == 4 ? 2 : step;
+    if (step == 4) void'(chans[0].write_reg(RegSlew, 32'h0003_0000));
+    repeat (12) begin
+      longint b;
+      rounds(chans, 1);
+      b = round_next - 1;
+      foreach (chans[k]) begin
+        int c;
+        c = chans[k].chan;
+        if (todo.exists(c) && b % 4 == longint'(phase_of[c])) begin
+          phase_of[c]   = (phase_of[c] + todo[c]) % 4;
+          short_next[c] = 1'b1;
+          todo.delete(c);
+        end
+      end
+    end
+  end
+  wait_quiet("short");
+endtask
+
 // Random channels, commands, skips, void blocks and re-enables
 task automatic case_random(int channel_count, int blocks);
   sx_ref_channel chans[$];
@@ -1445,6 +1507,7 @@ task automatic run_cases();
   if (all || only == "saturation") case_saturation();
   if (all || only == "partition") case_partition();
   if (all || only == "reset") case_reset();
+  if (all || only == "short") case_short();
   if (all || only == "random") case_random(12, 400);
   if (!all && only == "probe") begin
     int probe;

@@ -48,9 +48,10 @@ package tb_corr_pkg;
     longint last_block;
     longint drive_cycle;
 
-    function new(sx_ref_channel channel, longint block, bit tick, int tick_offset);
+    function new(sx_ref_channel channel, longint block, bit tick, int tick_offset,
+                 bit short_group = 1'b0);
       ch = channel;
-      v = channel.make_visit(block, tick, tick_offset);
+      v = channel.make_visit(block, tick, tick_offset, short_group);
       last_block = block;
       first_block = channel.cfg.decim ? block - 3 : block;
     endfunction
@@ -66,7 +67,7 @@ package tb_corr_pkg;
   function automatic string nco_fields(nco_t n);
     string s;
     s = $sformatf(
-        "phase %h freq %h chip %0d frac %h sec %0d epoch %0d next %0d cmd %0d/%0d N %0d inv %0d sat %0d span %0d skip %0d",
+        "phase %h freq %h chip %0d frac %h sec %0d epoch %0d next %0d N %0d inv %0d sat %0d span %0d skip %0d",
         n.carr_phase,
         n.carr_freq,
         n.code_chip,
@@ -74,8 +75,6 @@ package tb_corr_pkg;
         n.sec_index,
         n.epoch,
         n.next_block,
-        n.carr_applied,
-        n.slew_applied,
         n.taps_n,
         n.epoch_invalid,
         n.epoch_sat,

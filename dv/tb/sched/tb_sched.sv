@@ -12,8 +12,9 @@ module tb_sched;
   // engine saw a few cycles either side of a response.
   localparam int Defer = 12;
 
-  // A phase move lands a few cycles after the disable's response, and an
-  // enable of the client is busy until then
+  // A move is planned a few cycles before the disable's response. The channel
+  // changes phase at a later round start and then makes a short visit, and an
+  // enable of the client is busy until that visit has written back.
   localparam int MoveSlack = 10;
   localparam int BalanceBusy = 5;
 
@@ -53,6 +54,9 @@ module tb_sched;
   typedef struct {
     longint   at;
     int from;
+    int       to;
+    bit       short_seen;
+    longint   short_at;
   } move_rec_t;
 
   typedef enum int {
@@ -128,6 +132,13 @@ module tb_sched;
   move_rec_t moves[NumChannels][$];
   longint balance_time[2];
   int round_max;
+  longint pend_set[NumChannels][2][$];
+  int move_client[2];
+  bit replan[2];
+  int last_write_chan = -1;
+  chan_reg_e last_write_word;
+  longint last_write_at;
+  bit pend_maybe[NumChannels][2];
 
   // Command traffic
   cmd_t todo[3][$];
@@ -195,7 +206,7 @@ module tb_sched;
   function automatic bit word_ok(cmd_op_e op, chan_reg_e word);
     bit is_cfg;
     bit is_ctl;
-    is_cfg = structural(word) || word == RegTrack;
+    is_cfg = structural(word) || word inside {RegTrack, RegLoop, RegLoopBw};
     is_ctl = word inside {RegFreqLo, RegFreqHi, RegRate, RegCodeRate, RegSlew};
     if (op == OpCfgWrite || op == OpCfgRead) return is_cfg;
     return is_ctl;
@@ -218,6 +229,8 @@ module tb_sched;
       RegInitCarr: return g.init_carr;
       RegStart: return g.start_block;
       RegTrack: return {18'b0, g.coh_offset, g.rec_raw, g.coh_k, g.taps_n};
+      RegLoop: return g.loop;
+      RegLoopBw: return g.loop_bw;
       RegFreqLo: return k.carr_freq[31:0];
       RegFreqHi: return {16'b0, k.carr_freq[47:32]};
       RegRate: return k.carr_rate;
@@ -228,12 +241,20 @@ module tb_sched;
   endfunction
 
   // Whether the port would pass this write on (the page's own range checks)
+  // The probe writes as the owner of the control words, so only the page's
+  // range checks decide.
   function automatic bit page_accepts(int c, chan_reg_e word, logic [31:0] data);
     sx_ref_channel probe;
     probe = new(c, adm.owner(c));
     probe.cfg = ch[c].cfg;
     probe.ctl = ch[c].ctl;
-    return probe.write_reg(word, data);
+    return probe.write_reg(word, data, ch[c].cfg.loop.closed ? SrcLoop : SrcHost);
+  endfunction
+
+  function automatic bit reserved_set(chan_reg_e word, logic [31:0] data);
+    if (word == RegLoop) return data[31:28] != '0;
+    if (word == RegLoopBw) return data[31:30] != '0;
+    return 1'b0;
   endfunction
 
   // Engine occupancy of a channel around time t, from visits seen at the
@@ -252,19 +273,174 @@ module tb_sched;
     return state;
   endfunction
 
-  // Whether channel c was moved out of phase p at most `slack` cycles before t
-  function automatic bit moved_from(int c, int p, longint t, longint slack);
+  // The oldest move of c whose short visit has not been seen
+  function automatic int open_move(int c);
     foreach (moves[c][i]) begin
-      if (moves[c][i].from == p && t <= moves[c][i].at + slack) return 1'b1;
+      if (!moves[c][i].short_seen) return i;
+    end
+    return -1;
+  endfunction
+
+  // Whether c's round membership at t is open because of a move: the move
+  // came after t, or its short visit had not been made well before t
+  function automatic bit move_unsettled(int c, longint t);
+    foreach (moves[c][i]) begin
+      if (moves[c][i].at >= t - MoveSlack || !moves[c][i].short_seen ||
+          moves[c][i].short_at >= t - MoveSlack) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
 
-  function automatic bit moved_since(int c, longint t);
-    foreach (moves[c][i]) begin
-      if (moves[c][i].at >= t) return 1'b1;
+  // Writeback time of the visit of c shown at t, Never while in the engine
+  function automatic longint writeback_of(int c, longint t);
+    foreach (vis_time[c][k]) begin
+      if (vis_time[c][k] == t) return wb_time[c][k];
+    end
+    return -Never;
+  endfunction
+
+  // One plan step for client k at t: while the fullest phase holds two over
+  // the emptiest (lowest phase on a tie), its lowest channel moves there
+  function automatic void plan_moves(bit k, longint t);
+    int fullest;
+    int emptiest;
+    int c;
+    move_rec_t m;
+    fullest  = 0;
+    emptiest = 0;
+    for (int p = 1; p < 4; p++) begin
+      if (adm.phase_count[k][p] > adm.phase_count[k][fullest]) fullest = p;
+      if (adm.phase_count[k][p] < adm.phase_count[k][emptiest]) emptiest = p;
+    end
+    balance_time[k] = t;
+    if (adm.phase_count[k][fullest] - adm.phase_count[k][emptiest] < 2) return;
+    c = -1;
+    for (int j = NumChannels - 1; j >= 0; j--) begin
+      if (adm.enabled[j] && adm.decim[j] && adm.owner(j) == k && adm.phase[j] == fullest) c = j;
+    end
+    if (c < 0) begin
+      fail($sformatf("client %0d: phase %0d is fullest but holds no channel", k, fullest));
+      return;
+    end
+    adm.phase[c] = emptiest;
+    adm.phase_count[k][fullest]--;
+    adm.phase_count[k][emptiest]++;
+    m.at = t;
+    m.from = fullest;
+    m.to = emptiest;
+    m.short_seen = 1'b0;
+    m.short_at = 0;
+    moves[c].push_back(m);
+    if (moves[c].size() > 4) void'(moves[c].pop_front());
+    move_client[k] = c;
+    count("rebalance_move");
+  endfunction
+
+  // A client's move ends when its short visit has written back, and the
+  // scheduler then plans again for the disables that came meanwhile
+  function automatic void close_moves(longint upto);
+    for (int k = 0; k < 2; k++) begin
+      int c;
+      int m;
+      longint done;
+      c = move_client[k];
+      if (c < 0) continue;
+      m = moves[c].size() - 1;
+      if (!moves[c][m].short_seen) continue;
+      done = writeback_of(c, moves[c][m].short_at);
+      if (done == Never || done + 1 > upto) continue;
+      move_client[k] = -1;
+      if (replan[k]) count("replan_after_move");
+      replan[k] = 1'b0;
+      plan_moves(1'(k), done + 1);
+    end
+  endfunction
+
+  // Whether client k may still be rebalancing at t: between a disable that
+  // planned a move and the writeback of that move's short visit
+  function automatic bit client_balancing(bit k, longint t);
+    if (t <= balance_time[k] + BalanceBusy) return 1'b1;
+    if (move_client[k] >= 0 || replan[k]) return 1'b1;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (adm.owner(c) != k) continue;
+      foreach (moves[c][i]) begin
+        if (moves[c][i].at <= t && (!moves[c][i].short_seen || writeback_of(
+                c, moves[c][i].short_at
+            ) >= t - BalanceBusy)) begin
+          return 1'b1;
+        end
+      end
     end
     return 1'b0;
+  endfunction
+
+  // Whether client k is surely rebalancing at t: a move planned well before
+  // t has not made its short visit yet
+  function automatic bit client_surely_balancing(bit k, longint t);
+    for (int c = 0; c < NumChannels; c++) begin
+      if (adm.owner(c) != k) continue;
+      foreach (moves[c][i]) begin
+        if (moves[c][i].at < t - BalanceBusy && !moves[c][i].short_seen) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Pending bit check of one visit shown at t: a write well before the
+  // visit must show, none may show without a write, and a write close to the
+  // visit may go either way
+  function automatic void judge_pending(int c, int which, bit shown, longint t);
+    bit early;
+    bit near;
+    early = 1'b0;
+    near  = 1'b0;
+    foreach (pend_set[c][which][i]) begin
+      if (pend_set[c][which][i] <= t - 8) early = 1'b1;
+      else near = 1'b1;
+    end
+    if (early) begin
+      check(shown, $sformatf("chan %0d: pending bit %0d clear after a write", c, which));
+    end else if (!near && !pend_maybe[c][which]) begin
+      check(!shown, $sformatf("chan %0d: pending bit %0d set without a write", c, which));
+    end
+    if (shown || early) begin
+      pend_set[c][which].delete();
+      pend_maybe[c][which] = near && !shown;
+    end else begin
+      pend_maybe[c][which] = 1'b0;
+    end
+    if (near && shown) pend_maybe[c][which] = 1'b1;
+    count("pending_checked");
+  endfunction
+
+  function automatic void set_pending(int c, int which, longint t);
+    pend_set[c][which].push_back(t);
+  endfunction
+
+  // Context word of each register, as the scheduler page lays them out
+  function automatic int ctx_word_of(chan_reg_e word);
+    case (word)
+      RegMode, RegPrim, RegSec: return 0;
+      RegData, RegDump, RegInitCode: return 1;
+      RegInitFrac, RegInitCarr: return 2;
+      RegStart, RegLoop: return 3;
+      RegTrack, RegLoopBw: return 4;
+      RegFreqLo, RegRate: return 5;
+      RegFreqHi, RegSlew: return 6;
+      RegCodeRate: return 7;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Context without the pending bits, which the judge checks on their own
+  function automatic ctl_t without_pending(ctl_t k);
+    ctl_t value;
+    value = k;
+    value.carr_pending = 1'b0;
+    value.slew_pending = 1'b0;
+    return value;
   endfunction
 
   // Model reset for a new episode
@@ -286,6 +462,10 @@ module tb_sched;
       vis_time[c].delete();
       wb_time[c].delete();
       has_wb[c] = 1'b0;
+      for (int w = 0; w < 2; w++) begin
+        pend_set[c][w].delete();
+        pend_maybe[c][w] = 1'b0;
+      end
     end
     for (int l = 0; l < 3; l++) begin
       todo[l].delete();
@@ -300,6 +480,8 @@ module tb_sched;
     post_queue.delete();
     lock_time = Never;
     balance_time = '{-Never, -Never};
+    move_client = '{-1, -1};
+    replan = '{1'b0, 1'b0};
     cur_block = -1;
     cur_chan = -1;
     visit_shown = 1'b0;
@@ -336,12 +518,14 @@ module tb_sched;
       count("refused_foreign");
       return;
     end
-    if (sent.lane != 0 && k.gen != adm.gen[c]) begin
+    // Search configuration writes and enables carry no generation
+    if ((sent.lane == 1 || (sent.lane == 2 && k.op == OpCtlWrite)) && k.gen != adm.gen[c]) begin
       check(r.status == AdmitStale, $sformatf(
             "chan %0d: gen %0d against %0d got %s", c, k.gen, adm.gen[c], r.status.name()));
-      count(k.op == OpEnable ? "stale_enable" : "stale_command");
+      count(sent.lane == 2 ? "stale_search" : "stale_command");
       return;
     end
+    if (sent.lane == 2 && k.gen != adm.gen[c]) count("search_gen_ignored");
 
     case (k.op)
       OpStateRead: begin
@@ -353,9 +537,9 @@ module tb_sched;
         if (adm.enabled[c]) begin
           check(
               r.data[7:6] == (adm.decim[c] ? 2'(adm.phase[c]) : 2'd0) ||
-                    (adm.decim[c] && moved_from(
-              c, int'(r.data[7:6]), t, MoveSlack)), $sformatf(
-              "chan %0d: STATE phase %0d, model %0d", c, r.data[7:6], adm.phase[c]));
+                    (adm.decim[c] && move_unsettled(
+              c, t)), $sformatf("chan %0d: STATE phase %0d, model %0d", c, r.data[7:6], adm.phase[c]
+              ));
         end
         if (adm.enabled[c]) begin
           check(!r.data[1], $sformatf("chan %0d: enabled and draining", c));
@@ -368,7 +552,7 @@ module tb_sched;
       end
 
       OpCfgWrite, OpCtlWrite: begin
-        if (!word_ok(k.op, k.word)) begin
+        if (!word_ok(k.op, k.word) || reserved_set(k.word, k.data)) begin
           check(r.status == AdmitRefused, $sformatf(
                 "chan %0d: %s of %s got %s", c, k.op.name(), k.word.name(), r.status.name()));
           count("refused_word");
@@ -379,16 +563,41 @@ module tb_sched;
           check(r.status == AdmitBusy, $sformatf(
                 "chan %0d: structural %s while busy got %s", c, k.word.name(), r.status.name()));
           count(adm.enabled[c] ? "busy_write_enabled" : "busy_write_draining");
+        end else if (k.op == OpCtlWrite && (sent.lane == 1) != ch[c].cfg.loop.closed) begin
+          check(r.status == AdmitStale, $sformatf(
+                "chan %0d: %s from lane %0d in loop mode %0d got %s",
+                c,
+                k.word.name(),
+                sent.lane,
+                ch[c].cfg.loop.closed,
+                r.status.name()
+                ));
+          count(sent.lane == 1 ? "control_dropped_open" : "control_dropped_closed");
         end else begin
           check(r.status == AdmitAccepted, $sformatf(
                 "chan %0d: write %s got %s", c, k.word.name(), r.status.name()));
           if (r.status == AdmitAccepted) begin
-            check(ch[c].write_reg(k.word, k.data), "the page refuses a write the bench sent");
+            check(ch[c].write_reg(k.word, k.data, cmd_src_e'(sent.lane)),
+                  "the page refuses a write the bench sent");
             push_snapshot(c, t);
             count(structural(k.word) ? "write_structural" : "write_live");
             if (adm.enabled[c] && !structural(k.word)) count("write_live_enabled");
             if (k.word == RegFreqHi) count("write_freq_hi");
             if (k.word == RegSlew) count("write_slew");
+            if (k.word inside {RegLoop, RegLoopBw}) count("write_loop");
+            if (k.op == OpCtlWrite && sent.lane == 1) count("write_loop_lane");
+            if (last_write_chan == c && last_write_word != k.word && ctx_word_of(
+                    last_write_word
+                ) == ctx_word_of(
+                    k.word
+                ) && t - last_write_at <= 12) begin
+              count("rmw_same_word");
+            end
+            last_write_chan = c;
+            last_write_word = k.word;
+            last_write_at   = t;
+            if (k.word == RegFreqHi) set_pending(c, 0, t);
+            if (k.word == RegSlew) set_pending(c, 1, t);
           end
         end
       end
@@ -414,21 +623,15 @@ module tb_sched;
           ch[c].disabled();
           disable_time[c] = t;
           count("disable");
+          // A disable during a move is planned for once that move's short
+          // visit has written back
           if (adm.decim[c]) begin
-            sx_ref_move_t planned[$];
-            adm.rebalance(adm.owner(c), planned);
-            foreach (planned[i]) begin
-              move_rec_t m;
-              m.at   = t;
-              m.from = planned[i].from;
-              moves[planned[i].chan].push_back(m);
-              if (moves[planned[i].chan].size() > 4) void'(moves[planned[i].chan].pop_front());
-              check(planned[i].to != planned[i].from, "move within one phase");
-              count("rebalance_move");
+            if (move_client[adm.owner(c)] >= 0) begin
+              replan[adm.owner(c)] = 1'b1;
+              count("disable_during_move");
+            end else begin
+              plan_moves(adm.owner(c), t);
             end
-            check(planned.size() <= 1, $sformatf(
-                  "client %0d needed %0d moves after one disable", adm.owner(c), planned.size()));
-            if (planned.size() > 0) balance_time[adm.owner(c)] = t;
           end
         end else begin
           count("disable_idle");
@@ -448,11 +651,20 @@ module tb_sched;
         end
         // Busy while the client's phases are being rebalanced, which changes
         // nothing
-        if (r.status == AdmitBusy && adm.part.locked && !adm.enabled[c] &&
-            t <= balance_time[adm.owner(
-                c
-            )] + BalanceBusy) begin
+        if (r.status == AdmitBusy && adm.part.locked && !adm.enabled[c] && client_balancing(
+                adm.owner(c), t
+            )) begin
           count("enable_busy_rebalance");
+          return;
+        end
+        check(!(adm.part.locked && !adm.enabled[c] && client_surely_balancing(adm.owner(c), t)),
+              $sformatf("chan %0d: enable got %s while its client rebalances", c, r.status.name()));
+        // The other client's held charge stays in the total until its move
+        // has completed, while the model has already released it
+        if (r.status == AdmitOverTotal && client_balancing(
+                !adm.owner(c), t
+            ) && adm.cost[0] + adm.cost[1] + (ch[c].cfg.decim ? 1 : 4) <= int'(TotalQuarters)) begin
+          count("enable_over_total_held");
           return;
         end
         expected = adm.enable_chan(c, ch[c].cfg, ch[c].ctl);
@@ -467,6 +679,8 @@ module tb_sched;
         if (expected == AdmitAccepted) begin
           ch[c].enabled(adm.gen[c]);
           enable_time[c] = t;
+          set_pending(c, 0, t);
+          set_pending(c, 1, t);
           if (adm.decim[c]) count("enable_decimated");
           if (sent.lane == 2) count("enable_handover");
         end
@@ -486,9 +700,8 @@ module tb_sched;
   function automatic void check_round(longint b);
     for (int c = 0; c < NumChannels; c++) begin
       if (adm.enabled[c] && enable_time[c] >= 0 && enable_time[c] < post_time[b] - 2 &&
-          (!adm.decim[c] || (adm.phase[c] == int'(b % 4) &&
-                             !moved_since(
-              c, post_time[b] - MoveSlack
+          (!adm.decim[c] || (adm.phase[c] == int'(b % 4) && !move_unsettled(
+              c, post_time[b]
           )))) begin
         check(visited.exists(b) && visited[b].exists(c), $sformatf(
               "chan %0d missing from the round of block %0d", c, b));
@@ -537,10 +750,24 @@ module tb_sched;
     if (v.init) count("visit_init");
     ch[c].first_visit = 1'b0;
     if (adm.decim[c]) begin
-      // A round that started before a move still visits the old phase
-      check(int'(b % 4) == adm.phase[c] || moved_from(c, int'(b % 4), post_time[b], MoveSlack),
-            $sformatf("chan %0d: decimated visit in block %0d, phase %0d", c, b, adm.phase[c]));
+      int m;
+      // A moved channel keeps its old phase until a round of that phase
+      // starts, and its first visit in the new phase is short
+      m = open_move(c);
+      if (m >= 0 && int'(b % 4) == moves[c][m].to) begin
+        check(v.short_group, $sformatf(
+              "chan %0d: first visit in phase %0d not short", c, moves[c][m].to));
+        moves[c][m].short_seen = 1'b1;
+        moves[c][m].short_at   = t;
+        count("visit_short");
+      end else begin
+        check(!v.short_group, $sformatf("chan %0d: short visit in block %0d", c, b));
+        check(int'(b % 4) == (m >= 0 ? moves[c][m].from : adm.phase[c]), $sformatf(
+              "chan %0d: decimated visit in block %0d, phase %0d", c, b, adm.phase[c]));
+      end
       count("visit_decimated");
+    end else begin
+      check(!v.short_group, $sformatf("chan %0d: short visit of a full-rate channel", c));
     end
     check(!v.tick && v.tick_offset == '0, "tick on a visit");
 
@@ -551,11 +778,17 @@ module tb_sched;
     end
     matched = 1'b0;
     for (int i = base; i < history[c].size(); i++) begin
-      if (history[c][i].at <= t && history[c][i].cfg == v.cfg && history[c][i].ctl == v.ctl) begin
+      if (history[c][i].at <= t && history[c][i].cfg == v.cfg && without_pending(
+              history[c][i].ctl
+          ) == without_pending(
+              v.ctl
+          )) begin
         matched = 1'b1;
       end
     end
     check(matched, $sformatf("chan %0d: visit context differs from the model", c));
+    judge_pending(c, 0, v.ctl.carr_pending, t);
+    judge_pending(c, 1, v.ctl.slew_pending, t);
     count("visit");
   endfunction
 
@@ -563,6 +796,7 @@ module tb_sched;
     while (events.size() > 0 && events[0].at <= upto) begin
       event_t e;
       e = events.pop_front();
+      close_moves(e.at);
       case (e.kind)
         EvRsp:   judge_response(e.sent, e.rsp, e.at);
         EvVisit: judge_visit(e.visit, e.at);
@@ -615,6 +849,11 @@ module tb_sched;
         value[27:16] = 12'($urandom_range(3));
       end
       RegTrack: value = track_value();
+      RegLoop: begin
+        value[27:0] = 28'($urandom);
+        value[0] = $urandom_range(2) == 0;
+      end
+      RegLoopBw: value[29:0] = 30'($urandom);
       RegFreqHi: value[15:0] = 16'($urandom);
       RegCodeRate: value[26:0] = 27'($urandom);
       default: value = $urandom;
@@ -639,8 +878,7 @@ module tb_sched;
   function automatic void push_write(int lane, int c, chan_reg_e word, logic [31:0] data);
     if (page_accepts(c, word, data)) begin
       todo[lane].push_back(
-          make_cmd(
-          lane, structural(word) || word == RegTrack ? OpCfgWrite : OpCtlWrite, c, word, data));
+          make_cmd(lane, word_ok(OpCfgWrite, word) ? OpCfgWrite : OpCtlWrite, c, word, data));
     end
   endfunction
 
@@ -656,6 +894,19 @@ module tb_sched;
     end
     if (list.size() == 0) return hot_channel();
     return list[$urandom_range(list.size()-1)];
+  endfunction
+
+  // Disables leave a channel that is being moved alone, because the model
+  // moves it when the move is planned and the scheduler only later
+  function automatic int disable_channel();
+    int list[$];
+    int c;
+    for (int k = 0; k < NumChannels; k++) begin
+      if (adm.enabled[k] && open_move(k) < 0) list.push_back(k);
+    end
+    if (list.size() != 0) return list[$urandom_range(list.size()-1)];
+    c = hot_channel();
+    return open_move(c) < 0 ? c : (c + 1) % NumChannels;
   endfunction
 
   // A page set up to pass or, sometimes, to break one limit, then an enable
@@ -734,6 +985,9 @@ module tb_sched;
         RegInitCarr,
         RegStart,
         RegTrack,
+        RegLoop,
+        RegLoop,
+        RegLoopBw,
         RegFreqLo,
         RegFreqHi,
         RegRate,
@@ -743,17 +997,17 @@ module tb_sched;
     c = hot_channel();
     word = words[$urandom_range(words.size()-1)];
     case ($urandom_range(
-        19
+        21
     ))
       0, 1, 2, 3, 4: begin
         if (adm.enabled[c]) c = $urandom_range(NumChannels - 1);
         push_setup(c, 1'b1);
       end
       5, 6: begin
-        if (!fill_mode) todo[0].push_back(make_cmd(0, OpDisable, enabled_channel(), RegMode, '0));
+        if (!fill_mode) todo[0].push_back(make_cmd(0, OpDisable, disable_channel(), RegMode, '0));
       end
       7: begin
-        c = enabled_channel();
+        c = disable_channel();
         todo[0].push_back(make_cmd(0, OpDisable, c, RegMode, '0));
         if ($urandom_range(1)) todo[0].push_back(make_cmd(0, OpStateRead, c, RegState, '0));
         todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
@@ -768,6 +1022,7 @@ module tb_sched;
       14, 15: todo[0].push_back(make_cmd(0, OpStateRead, c, RegState, '0));
       16: begin
         k = make_cmd(0, cmd_op_e'($urandom_range(3)), c, word, random_value(word));
+        if (word inside {RegLoop, RegLoopBw} && $urandom_range(1)) k.data[31] = 1'b1;
         if ($urandom_range(3) == 0) k.word = chan_reg_e'(6'h3f);
         if ($urandom_range(3) == 0) k.op = cmd_op_e'(3'd7);
         todo[0].push_back(k);
@@ -776,6 +1031,28 @@ module tb_sched;
         k = make_cmd(0, cmd_op_e'($urandom_range(6)), c, word, random_value(word));
         k.client = !k.client;
         todo[0].push_back(k);
+      end
+      // Two registers of one context word back to back
+      18, 19: begin
+        chan_reg_e pairs[5][2];
+        int pick;
+        pairs = '{
+            '{RegFreqLo, RegRate},
+            '{RegFreqHi, RegSlew},
+            '{RegTrack, RegLoopBw},
+            '{RegStart, RegLoop},
+            '{RegMode, RegPrim}
+        };
+        pick = $urandom_range(4);
+        c = $urandom_range(1) ? enabled_channel() : c;
+        push_write(0, c, pairs[pick][0], random_value(pairs[pick][0]));
+        push_write(0, c, pairs[pick][1], random_value(pairs[pick][1]));
+        if ($urandom_range(1)) begin
+          todo[0].push_back(
+              make_cmd(
+              0, word_ok(OpCfgRead, pairs[pick][0]) ? OpCfgRead : OpCtlRead, c, pairs[pick][0], '0
+              ));
+        end
       end
       default: begin
         if (!part.locked) todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
@@ -800,7 +1077,7 @@ module tb_sched;
     if ($urandom_range(19) == 0) word = RegDump;
     value = random_value(word);
     if (!page_accepts(c, word, value)) return;
-    k = make_cmd(1, structural(word) || word == RegTrack ? OpCfgWrite : OpCtlWrite, c, word, value);
+    k = make_cmd(1, word_ok(OpCfgWrite, word) ? OpCfgWrite : OpCtlWrite, c, word, value);
     if ($urandom_range(9) == 0) k.op = OpStateRead;
     stale_maybe(k, 15);
     todo[1].push_back(k);
@@ -1000,6 +1277,10 @@ module tb_sched;
         if (todo[0].size() < 4 && $urandom_range(99) < host_percent) gen_host();
         if (todo[1].size() < 2 && $urandom_range(99) < loop_percent) gen_loop();
         if (todo[2].size() < 2 && $urandom_range(99) < search_percent) gen_search();
+      end
+
+      if (u_dut.u_ctx.cmd_write_i && !u_dut.u_ctx.cmd_write_done_o && u_dut.u_ctx.ready_o) begin
+        count("rmw_held_by_visit");
       end
 
       judge_events(cycle - Defer);
@@ -1224,7 +1505,15 @@ module tb_sched;
       todo[0].push_back(make_cmd(0, OpStateRead, targets[i], RegState, '0));
     end
     wait_judged();
-    for (int attempt = 0; attempt < 4; attempt++) begin
+
+    // Enables meet the rebalancing and return busy, so retry them once the
+    // moves have made their short visits
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      bit all_on;
+      all_on = 1'b1;
+      for (int i = 0; i < 8; i++) all_on &= adm.enabled[targets[i]];
+      if (all_on) break;
+      repeat (2 * PacePost) @(posedge clk);
       for (int i = 0; i < 8; i++) begin
         if (!adm.enabled[targets[i]]) begin
           todo[0].push_back(make_cmd(0, OpEnable, targets[i], RegMode, '0));
@@ -1243,6 +1532,14 @@ module tb_sched;
     check(high - low <= 1 && high == 3, $sformatf("churn: phases %p", adm.phase_count[0]));
     for (int c = 0; c < 64; c++) todo[0].push_back(make_cmd(0, OpStateRead, c, RegState, '0));
     wait_judged();
+    for (int wait_round = 0; wait_round < 100; wait_round++) begin
+      bit open;
+      open = 1'b0;
+      for (int c = 0; c < 64; c++) open |= open_move(c) >= 0;
+      if (!open) break;
+      repeat (PacePost) @(posedge clk);
+    end
+    repeat (2 * PacePost) @(posedge clk);
     settled = cycle;
 
     repeat (8 * PacePost) @(posedge clk);
@@ -1337,7 +1634,16 @@ module tb_sched;
         "enable_busy_draining",
         "enable_decimated",
         "enable_handover",
-        "stale_enable",
+        "stale_search",
+        "search_gen_ignored",
+        "control_dropped_open",
+        "control_dropped_closed",
+        "write_loop",
+        "write_loop_lane",
+        "visit_short",
+        "pending_checked",
+        "rmw_held_by_visit",
+        "rmw_same_word",
         "stale_command",
         "disable",
         "disable_idle",

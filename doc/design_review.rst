@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan later added the cases
-R1 to R5. The table keeps each fault, the fix now in the design and the test
+R1 to R5, and a review of the later changes added 15 to 22. The table keeps each fault, the fix now in the design and the test
 that covers it. A test marked *not yet written* belongs to a unit that is not
 part of the block yet.
 
@@ -23,12 +23,11 @@ part of the block yet.
        Phase-3 rounds reach 101 to 106 visits and the other client's dumps
        land after 7,200 cycles.
      - serious
-     - Per-client phase counts in flops, every rebalancing move issued at
-       once, freed quarter units stay charged (enable returns busy) until the
+     - Per-client phase counts in flops, rebalancing moves planned one at a
+       time, freed quarter units stay charged (enable returns busy) until the
        client's phases are within one, so a round never exceeds 95 visits.
-       A moved channel skips the one to three blocks between its old and new
-       groups as a span (epochs flagged invalid), because the engine has no
-       short visit yet.
+       A moved channel makes one short visit of the blocks between its old
+       and new groups (see 22).
      - ``sched_unit`` (the churn case, round size asserted at 95) and
        ``churn`` (latency checked on every dump of both clients).
    * - 2
@@ -164,3 +163,56 @@ part of the block yet.
        restart ends the job with an invalid-snapshot result, no hand-over,
        and clears the snapshot tag.
      - Capture cut test: not yet written (search engine not built).
+   * - 15
+     - After a span the preparation dumps the epoch in progress and the same
+       visit's compute dumps again, so a gap gives up to 190 dumps in one
+       round against an intake of one per visit.
+     - serious
+     - A span advance dumps nothing. The epoch in progress and those wholly
+       inside the span count as skipped, and the next boundary dump carries
+       the invalid and span flags, the skipped count and the full epoch count.
+       The engine asserts one dump per visit.
+     - ``corr_prep_unit`` (skipped counts), ``corr_unit`` (no two-dump
+       visit), ``overflow_short`` and ``overflow_long``.
+   * - 17
+     - One command number gates the frequency and the slew, so a frequency
+       write after a slew repeats the slew, and 2^w writes between two visits
+       look like none.
+     - serious
+     - A carrier and a slew pending bit per channel, set in the write cycle
+       and cleared by the visit's context read, with set winning. An enable
+       sets both. This replaces the command numbers of R2.
+     - ``sched_unit`` (pending bits judged on every visit), ``corr_unit``
+       (commands), ``corr_prep_unit``.
+   * - 18
+     - The host switches a channel to open loop and writes a frequency while a
+       loop update is queued, and the loop write lands afterwards.
+     - serious
+     - The executor drops a control write whose source does not own the
+       channel's control words in the loop mode in force when it executes,
+       with status stale.
+     - ``sched_unit`` (drops in both modes).
+   * - 20
+     - Phase counts change when a move is issued, so an enable joins the phase
+       that the moved channel still visits and a round reaches 97 visits.
+     - minor
+     - A moved channel changes phase at the next round start of its old phase,
+       the counts change then, and the held units are released only after
+       its short visit. Enables of the client return busy meanwhile.
+     - ``sched_unit`` (churn with retried enables, at most 95 visits a round)
+       and ``churn``.
+   * - 21
+     - A visit read in the write cycle of a read-modify-write of the same
+       channel is undefined on a one-read one-write register file.
+     - minor
+     - The executor's write waits one cycle while a visit reads the same
+       channel. An assertion forbids a read and a write of one address.
+     - ``sched_unit`` (writes held by a visit, two registers of one word back
+       to back).
+   * - 22
+     - A moved channel skips the blocks between its old and new groups, and a
+       short visit adding a whole rate step would overshoot the frequency.
+     - minor
+     - One short visit of one to three blocks in the new phase, which adds
+       k/4 of the decimated rate step.
+     - ``corr_unit`` (short case), ``corr_prep_unit``, ``sched_unit``.

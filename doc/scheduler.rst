@@ -164,11 +164,12 @@ client's held charge. The rebalancer then runs these steps:
 5. *Short visit.* The channel's next visit in its new phase is marked short.
    When it has written back, we go back to step 1.
 
-Plan, Pick and Select take one cycle each. The held charge is released only
+Plan, Pick and Select take one cycle each, and Plan reads the count compare
+that was registered in the cycle before it. The held charge is released only
 in a Plan step that finds the phases within one, which comes after the last
 short visit has completed. While the rebalance runs, every enable of the
 client returns busy. A decimated disable of the client waits in the executor
-during the three planning cycles and goes ahead during the waits of steps 4
+during the four planning cycles and goes ahead during the waits of steps 4
 and 5, because it only removes a channel and adds to the held charge. If it
 removes the channel being moved before its short visit has been issued, the
 rebalancer drops the move and plans again. Full-rate disables never wait. The

@@ -132,6 +132,7 @@ module sx_corr
   // The issue side reads the replica fields of the visit only
   // verilator lint_off UNUSEDSIGNAL
   prep_t issue_visit;
+  prep_t issue_visit_q;
   // verilator lint_on UNUSEDSIGNAL
   logic issue_ready;
   logic issue_compute;
@@ -144,7 +145,15 @@ module sx_corr
   logic token_last;
   logic [CycleW-1:0] last_cycle;
 
-  assign issue_visit = slot_q[issue_ptr_q];
+  // Issue copy of the slot
+  // The lanes' sign logic sits behind a wide slot multiplexer, so we select
+  // the slot one cycle early from the next issue pointer and keep a copy. It
+  // always equals slot_q[issue_ptr_q], and synthesis drops its unread bits.
+  always_ff @(posedge clk_i) begin
+    issue_visit_q <= accept && fill_ptr_q == issue_ptr_d ? prep : slot_q[issue_ptr_d];
+  end
+
+  assign issue_visit = issue_visit_q;
   assign issue_ready = issue_state_q == IssueIdle && slot_state_q[issue_ptr_q] == SlotReady;
   assign issue_compute = issue_visit.mode == VisitCompute;
   assign issue_start = issue_ready;
@@ -452,6 +461,8 @@ module sx_corr
   end
 
   `SX_ASSERT(PrepHeld, prep_valid && !prep_ready |=> prep_valid && $stable(prep))
+  `SX_ASSERT(IssueCopyMatches,
+             slot_state_q[issue_ptr_q] != SlotFree |-> issue_visit_q == slot_q[issue_ptr_q])
   `SX_ASSERT(RunOnActiveSlot, run || load |-> slot_state_q[issue_ptr_q] == SlotActive)
   `SX_ASSERT(AcceptIntoFreeSlot, accept |-> slot_state_q[fill_ptr_q] == SlotFree)
   `SX_ASSERT(WritebackOfActiveSlot, done_valid |-> slot_state_q[done_slot] == SlotActive)

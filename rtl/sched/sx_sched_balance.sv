@@ -43,13 +43,14 @@ module sx_sched_balance
   typedef logic [PhaseCountW-1:0] phase_count_t;
 
   typedef enum logic [2:0] {
-    BalanceIdle   = 3'd0,
-    BalancePlan   = 3'd1,
-    BalancePick   = 3'd2,
-    BalanceSelect = 3'd3,
-    BalanceSwitch = 3'd4,
-    BalanceIssue  = 3'd5,
-    BalanceShort  = 3'd6
+    BalanceIdle    = 3'd0,
+    BalanceCompare = 3'd1,
+    BalancePlan    = 3'd2,
+    BalancePick    = 3'd3,
+    BalanceSelect  = 3'd4,
+    BalanceSwitch  = 3'd5,
+    BalanceIssue   = 3'd6,
+    BalanceShort   = 3'd7
   } balance_state_e;
 
   balance_state_e state_q;
@@ -63,6 +64,9 @@ module sx_sched_balance
   phase_t high_pair_min;
   phase_t emptiest;
   logic balanced;
+  logic balanced_q;
+  phase_t fullest_q;
+  phase_t emptiest_q;
   phase_t from_q;
   phase_t to_q;
 
@@ -99,11 +103,14 @@ module sx_sched_balance
     case (state_q)
       BalanceIdle: begin
         if (start_i) begin
-          state_d = BalancePlan;
+          state_d = BalanceCompare;
         end
       end
+      BalanceCompare: begin
+        state_d = BalancePlan;
+      end
       BalancePlan: begin
-        state_d = balanced ? BalanceIdle : BalancePick;
+        state_d = balanced_q ? BalanceIdle : BalancePick;
       end
       BalancePick: begin
         state_d = BalanceSelect;
@@ -115,21 +122,21 @@ module sx_sched_balance
       // A disable of the moving channel ends the move before its short visit
       BalanceSwitch: begin
         if (abort_i) begin
-          state_d = BalancePlan;
+          state_d = BalanceCompare;
         end else if (switch_now) begin
           state_d = BalanceIssue;
         end
       end
       BalanceIssue: begin
         if (abort_i) begin
-          state_d = BalancePlan;
+          state_d = BalanceCompare;
         end else if (short_issue_i && issue_chan_i == pick_q) begin
           state_d = BalanceShort;
         end
       end
       BalanceShort: begin
         if (writeback_i && writeback_chan_i == pick_q) begin
-          state_d = BalancePlan;
+          state_d = BalanceCompare;
         end
       end
       default: begin
@@ -141,6 +148,9 @@ module sx_sched_balance
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= BalanceIdle;
+      balanced_q   <= 1'b1;
+      fullest_q    <= '0;
+      emptiest_q   <= '0;
       from_q       <= '0;
       to_q         <= '0;
       group_any_q  <= '0;
@@ -149,9 +159,15 @@ module sx_sched_balance
       pick_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
+
+      // The count compare is registered off the update path. Counts only
+      // change outside the planning states, so Compare gives Plan fresh values.
+      balanced_q <= balanced;
+      fullest_q <= fullest;
+      emptiest_q <= emptiest;
       if (state_q == BalancePlan) begin
-        from_q <= fullest;
-        to_q   <= emptiest;
+        from_q <= fullest_q;
+        to_q   <= emptiest_q;
       end
       if (state_q == BalancePick) begin
         for (int g = 0; g < NumGroups; g++) begin
@@ -167,8 +183,8 @@ module sx_sched_balance
   end
 
   assign active_o      = state_q != BalanceIdle;
-  assign planning_o    = state_q inside {BalancePlan, BalancePick, BalanceSelect};
-  assign release_o     = state_q == BalancePlan && balanced;
+  assign planning_o    = state_q inside {BalanceCompare, BalancePlan, BalancePick, BalanceSelect};
+  assign release_o     = state_q == BalancePlan && balanced_q;
   assign short_armed_o = state_q == BalanceIssue;
   assign move_o        = switch_now;
   assign move_chan_o   = pick_q;

@@ -350,11 +350,11 @@ module tb_sched;
       m = moves[c].size() - 1;
       if (!moves[c][m].short_seen) continue;
       done = writeback_of(c, moves[c][m].short_at);
-      if (done == Never || done + 1 > upto) continue;
+      if (done == Never || done + 2 > upto) continue;
       move_client[k] = -1;
       if (replan[k]) count("replan_after_move");
       replan[k] = 1'b0;
-      plan_moves(1'(k), done + 1);
+      plan_moves(1'(k), done + 2);
     end
   endfunction
 

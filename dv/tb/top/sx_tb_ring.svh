@@ -5,6 +5,7 @@ class sx_tb_record;
   longint               seq;
   bit     [RecordW-1:0] data;
   longint               landed_cycle;
+  longint               written_cycle;
 
   function rec_type_e kind();
     return rec_type_e'(data[3:0]);
@@ -121,6 +122,7 @@ class sx_tb_ring_reader;
     bus.wr(AddrRingBase, ring_base);
     bus.wr(AddrRingSize, 32'(ring_log2_size));
     bus.wr(AddrRingRdptr, 32'h0);
+    mem.ring_open(client, ring_base, ring_log2_size);
     bus.wr(AddrRingCtrl, 32'h1);
     enabled = 1'b1;
   endtask
@@ -131,10 +133,12 @@ class sx_tb_ring_reader;
     bit [31:0] unread;
     longint avail;
     longint size = longint'(1) << log2_size;
+    longint committed;
     int resp;
     if (!enabled) return;
     bus.read(AddrRingWrptr, wrptr, resp);
     if (resp == RespAborted) return;
+    committed = mem.shadow[client].commit;
     sx_tb_log::check("ring pointer read", resp == RespOkay, $sformatf(
                      "client %0d RING_WRPTR response %0d", client, resp));
     unread = wrptr - 32'(rd);
@@ -142,31 +146,36 @@ class sx_tb_ring_reader;
     sx_tb_log::check("ring occupancy", avail >= 0 && avail <= size, $sformatf(
                      "client %0d RING_WRPTR %0d with %0d read, ring of %0d", client, wrptr, rd, size
                      ));
-    sx_tb_log::check("record landed before exposure", mem.landed[client].size() >= rd + avail,
-                     $sformatf(
-                     "client %0d RING_WRPTR %0d but %0d bursts answered OKAY",
+    sx_tb_log::check("record landed before exposure", committed >= rd + avail, $sformatf(
+                     "client %0d RING_WRPTR %0d but %0d bursts committed by OKAY responses",
                      client,
                      wrptr,
-                     mem.landed[client].size()
+                     committed
                      ));
-    if (avail <= 0 || avail > size || mem.landed[client].size() < rd + avail) return;
+    if (avail <= 0 || avail > size || committed < rd + avail) return;
     for (longint k = 0; k < avail; k++) begin
       sx_tb_record record = new();
-      sx_tb_burst burst = mem.landed[client][rd];
       bit [31:0] addr = base + 32'((rd % size) * 64);
+      sx_tb_burst burst = mem.slot_writer.exists(addr) ? mem.slot_writer[addr] : null;
       record.client = client;
       record.seq = rd;
       record.data = mem.read_record(addr);
-      record.landed_cycle = burst.landed_cycle;
-      sx_tb_log::check(
-          "record address", burst.addr == addr, $sformatf(
-          "client %0d record %0d written to 0x%08h, ring slot 0x%08h", client, rd, burst.addr, addr
-          ));
+      sx_tb_log::check("record address", burst != null && burst.issue == rd, $sformatf(
+                       "client %0d record %0d: slot 0x%08h last written by burst %0d",
+                       client,
+                       rd,
+                       addr,
+                       burst == null ? -1 : burst.issue
+                       ));
+      if (burst == null) break;
+      record.landed_cycle  = burst.landed_cycle;
+      record.written_cycle = burst.written_cycle;
       sx_tb_log::check("record in memory", record.data == burst.record(), $sformatf(
                        "client %0d record %0d changed in memory before it was read", client, rd));
       records.push_back(record);
       rd++;
     end
+    mem.ring_read(client, rd);
     bus.wr(AddrRingRdptr, 32'(rd));
   endtask
 

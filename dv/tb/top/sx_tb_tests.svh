@@ -733,6 +733,7 @@ class sx_tb_test_slverr extends sx_tb_test;
     env.bus[1].rd_expect(AddrRingDrops, 32'h0, "client 1 RING_DROPS");
 
     // Restart, which clears the halt and keeps the ring enabled
+    env.mem.ring_restart(0);
     env.bus[0].wr(AddrRingCtrl, 32'h3);
     env.bus[0].rd(AddrRingCtrl, ctrl);
     sx_tb_log::check("ring restarted", ctrl == 32'h1, $sformatf(

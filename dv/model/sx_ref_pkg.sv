@@ -4,6 +4,7 @@ package sx_ref_pkg;
 
   localparam longint Two32 = 64'h1_0000_0000;
   localparam longint Mask32 = 64'hFFFF_FFFF;
+  localparam longint SkippedMax = (64'd1 << SkippedW) - 1;
 
   // Integer helpers
   function automatic longint floor_div(longint a, longint b);
@@ -274,7 +275,7 @@ package sx_ref_pkg;
       n.epoch_sat = ep_sat;
       n.epoch_span = ep_span;
       n.taps_n = TapsW'(ep_taps);
-      n.skipped = 16'(ep_skipped);
+      n.skipped = SkippedW'(ep_skipped);
     endfunction
 
     protected function void open_epoch(int taps);
@@ -301,7 +302,7 @@ package sx_ref_pkg;
       d.invalid = ep_invalid;
       d.saturated = ep_sat;
       d.span = ep_span;
-      d.skipped = 16'(ep_skipped);
+      d.skipped = SkippedW'(ep_skipped);
       d.rec_raw = v.cfg.rec_raw;
       for (int j = 0; j < NumCorr; j++) begin
         if (j == DataArm || (j >= 4 - ep_taps && j <= 4 + ep_taps)) begin
@@ -318,8 +319,9 @@ package sx_ref_pkg;
       return ((freq * m) >>> 16) & Mask32;
     endfunction
 
-    // Span advance across blocks, from the state before the span
-    protected function void span_advance(visit_t v, longint blocks, int m, sx_ref_result res);
+    // Span advance across blocks, from the state before the span. It dumps
+    // nothing, and the skipped count keeps growing until the next dump.
+    protected function void span_advance(visit_t v, longint blocks, int m);
       longint k;
       longint samples_in_span;
       longint cs;
@@ -347,21 +349,15 @@ package sx_ref_pkg;
       phi = (phi + samples_in_span * step) & Mask32;
       freq = wrap48(freq + k * longint'($signed(v.ctl.carr_rate)));
 
-      if (crossed == 0) begin
-        ep_invalid = 1'b1;
-        ep_span = 1'b1;
-      end else begin
-        ep_invalid = 1'b1;
-        ep_span = 1'b1;
-        ep_skipped = (crossed - 1 > 65535) ? 65535 : crossed - 1;
-        res.dumps.push_back(close_epoch(v));
-        epoch = (epoch + crossed) & Mask32;
+      if (crossed > 0) begin
+        longint skipped;
+        skipped = ep_skipped + crossed;
+        epoch   = (epoch + crossed) & Mask32;
         open_epoch(int'(v.cfg.taps_n));
-        if (!(mod_pos(chip, dlen) == 0 && frac == 0)) begin
-          ep_invalid = 1'b1;
-          ep_span = 1'b1;
-        end
+        ep_skipped = (skipped > SkippedMax) ? SkippedMax : skipped;
       end
+      ep_invalid = 1'b1;
+      ep_span = 1'b1;
     endfunction
 
     protected function int sample_i(bit decim, longint b0, int n);
@@ -419,6 +415,9 @@ package sx_ref_pkg;
       longint b0;
       longint b1;
       longint nb;
+      longint blocks;
+      int visit_samples;
+      bit noop;
       bit spanned;
       longint len;
       longint dlen;
@@ -451,40 +450,48 @@ package sx_ref_pkg;
         nco.sec_index = v.cfg.init_sec;
         nco.epoch = '0;
         nco.next_block = v.cfg.start_block;
-        nco.carr_applied = v.ctl.carr_cmd;
-        nco.slew_applied = v.ctl.slew_cmd;
         nco.taps_n = v.cfg.taps_n;
         nco.epoch_invalid = !((longint'(v.cfg.init_chip) % dlen == 0) && (v.cfg.init_frac == 0));
       end
       load(nco);
       nb = longint'(nco.next_block);
 
-      // No-op
-      if (b0 < nb) begin
-        res.mode = VisitNoop;
-        res.nco  = nco;
-        if (v.tick) begin
-          res.tick_valid = 1'b1;
-          res.tick = latch(v, m, BlockSamples + 1, 1'b1);
-        end
-        return res;
+      // Short visit of a moved decimated channel, from its next block
+      if (v.short_group && v.cfg.decim && blocks_before(
+              nb, b1
+          ) >= 0 && blocks_before(
+              nb, b1
+          ) <= 2) begin
+        b0 = b1 - blocks_before(nb, b1);
       end
+      blocks = b1 - b0 + 1;
+      visit_samples = int'(BlockSamples * blocks / m);
 
-      // Span; a visit that spans latches its tick as invalid
-      spanned = b0 > nb;
-      if (spanned) span_advance(v, b0 - nb, m, res);
+      // No-op and span; a visit that spans latches its tick as invalid
+      noop = blocks_before(b0, nb) > 0;
+      spanned = !noop && blocks_before(nb, b0) > 0;
+      if (spanned) span_advance(v, blocks_before(nb, b0), m);
 
-      // Commands
-      if (v.ctl.carr_cmd != nco.carr_applied) freq = longint'($signed(v.ctl.carr_freq));
-      if (v.ctl.slew_cmd != nco.slew_applied) begin
+      // Commands, on no-op visits too, because the context read cleared the bits
+      if (!v.init && v.ctl.carr_pending) freq = longint'($signed(v.ctl.carr_freq));
+      if (!v.init && v.ctl.slew_pending) begin
         slewed = chip * Two32 + frac + longint'($signed(v.ctl.slew)) * 65536;
         slewed = mod_pos(slewed, len * Two32);
         chip = slewed >>> 32;
         frac = slewed & Mask32;
         ep_invalid = 1'b1;
       end
-      nco.carr_applied = v.ctl.carr_cmd;
-      nco.slew_applied = v.ctl.slew_cmd;
+
+      if (noop) begin
+        res.mode = VisitNoop;
+        if (v.tick) begin
+          res.tick_valid = 1'b1;
+          res.tick = latch(v, m, visit_samples + 1, 1'b1);
+        end
+        store(nco);
+        res.nco = nco;
+        return res;
+      end
 
       // Void check
       readable_all = 1'b1;
@@ -494,22 +501,22 @@ package sx_ref_pkg;
         res.mode = VisitVoid;
         if (v.tick) begin
           res.tick_valid = 1'b1;
-          res.tick = latch(v, m, BlockSamples + 1, 1'b1);
+          res.tick = latch(v, m, visit_samples + 1, 1'b1);
         end
-        span_advance(v, b1 - b0 + 1, m, res);
+        span_advance(v, blocks, m);
       end else begin
         res.mode = VisitCompute;
         cs = longint'(v.ctl.code_rate) * m;
         step = carr_step(m);
 
-        // Epoch boundary of this visit, 257 when none
-        boundary = BlockSamples + 1;
-        for (int n = 1; n <= BlockSamples; n++) begin
+        // Boundary sample, visit_samples when the last sample closes the epoch
+        boundary = visit_samples + 1;
+        for (int n = 1; n <= visit_samples; n++) begin
           longint here;
           longint previous;
           here = floor_div(chip + ((frac + n * cs) >>> 32), dlen);
           previous = floor_div(chip + ((frac + (n - 1) * cs) >>> 32), dlen);
-          if (here > previous && boundary > BlockSamples) boundary = n;
+          if (here > previous && boundary > visit_samples) boundary = n;
         end
 
         if (v.tick) begin
@@ -517,12 +524,12 @@ package sx_ref_pkg;
           res.tick = latch(v, m, boundary, spanned);
         end
 
-        compute(v, b0, m, cs, step, len, slen, boundary, res);
+        compute(v, b0, m, cs, step, len, slen, boundary, visit_samples, res);
 
         // Writeback of phase and frequency
-        phi = (phi + BlockSamples * step) & Mask32;
-        freq = wrap48(freq + m * longint'($signed(v.ctl.carr_rate)));
-        r = frac + BlockSamples * cs;
+        phi = (phi + visit_samples * step) & Mask32;
+        freq = wrap48(freq + blocks * longint'($signed(v.ctl.carr_rate)));
+        r = frac + visit_samples * cs;
         t = chip + (r >>> 32);
         frac = r & Mask32;
         chip = mod_pos(t, len);
@@ -536,15 +543,21 @@ package sx_ref_pkg;
       return res;
     endfunction
 
-    // Correlation of 32 cycles of eight lanes with the epoch split
+    // Signed 32-bit distance from block a to block b, because block numbers wrap
+    protected function longint blocks_before(longint a, longint b);
+      return sext32((b - a) & Mask32);
+    endfunction
+
+    // Correlation of eight lanes a cycle with the epoch split
     protected function void compute(visit_t v, longint b0, int m, longint cs, longint step,
-                                    longint len, longint slen, int boundary, sx_ref_result res);
+                                    longint len, longint slen, int boundary, int visit_samples,
+                                    sx_ref_result res);
       longint sum_i[2][NumCorr];
       longint sum_q[2][NumCorr];
       bit used[2];
       bit opened;
       opened = 1'b0;
-      for (int cycle = 0; cycle < ComputeCycles; cycle++) begin
+      for (int cycle = 0; cycle < visit_samples / LanesPerWord; cycle++) begin
         for (int e = 0; e < 2; e++) begin
           used[e] = 1'b0;
           for (int j = 0; j < NumCorr; j++) begin
@@ -626,7 +639,7 @@ package sx_ref_pkg;
       end
 
       // A boundary after the last sample closes the whole visit
-      if (boundary == BlockSamples) begin
+      if (boundary == visit_samples) begin
         res.dumps.push_back(close_epoch(v));
         epoch = (epoch + 1) & Mask32;
         open_epoch(int'(v.cfg.taps_n));
@@ -686,12 +699,17 @@ package sx_ref_pkg;
       return base + (chips + 31) / 32 <= code_words_owned;
     endfunction
 
-    // Channel page write; 0 when the page answers SLVERR
-    function bit write_reg(chan_reg_e word, bit [31:0] data);
+    // Channel page write; 0 where the page answers SLVERR or the executor
+    // drops the write. The loop owns the control words in closed loop, and
+    // the host and the search own them otherwise.
+    function bit write_reg(chan_reg_e word, bit [31:0] data, cmd_src_e src = SrcHost);
       bit structural;
+      bit control;
       structural = word inside {RegMode, RegPrim, RegData, RegSec, RegDump, RegInitCode,
                                 RegInitFrac, RegInitCarr, RegStart};
+      control = word inside {RegFreqLo, RegFreqHi, RegRate, RegCodeRate, RegSlew};
       if (structural && is_enabled) return 1'b0;
+      if (control && (cfg.loop.closed != (src == SrcLoop))) return 1'b0;
       case (word)
         RegMode: begin
           if (data[31:3] != 0) return 1'b0;
@@ -727,31 +745,40 @@ package sx_ref_pkg;
         end
         RegInitFrac: cfg.init_frac = data;
         RegInitCarr: cfg.init_carr = data;
-        RegStart: cfg.start_block = data;
+        RegStart:    cfg.start_block = data;
         RegTrack: begin
-          if (data[31:9] != 0) return 1'b0;
+          if (data[31:14] != 0) return 1'b0;
           if (data[2:0] < 2 || data[2:0] > 4) return 1'b0;
           if (data[7:3] < 1 || data[7:3] > 20) return 1'b0;
-          cfg.taps_n  = data[2:0];
-          cfg.coh_k   = data[7:3];
-          cfg.rec_raw = data[8];
+          cfg.taps_n     = data[2:0];
+          cfg.coh_k      = data[7:3];
+          cfg.rec_raw    = data[8];
+          cfg.coh_offset = data[13:9];
         end
-        RegFreqLo: ctl.carr_freq[31:0] = data;
+        RegLoop: begin
+          if (data[31:28] != 0) return 1'b0;
+          cfg.loop = loop_word_t'(data);
+        end
+        RegLoopBw: begin
+          if (data[31:30] != 0) return 1'b0;
+          cfg.loop_bw = loop_bw_t'(data);
+        end
+        RegFreqLo:   ctl.carr_freq[31:0] = data;
         RegFreqHi: begin
           if (data[31:16] != 0) return 1'b0;
           ctl.carr_freq[47:32] = data[15:0];
-          ctl.carr_cmd = ctl.carr_cmd + 1'b1;
+          ctl.carr_pending = 1'b1;
         end
-        RegRate: ctl.carr_rate = data;
+        RegRate:     ctl.carr_rate = data;
         RegCodeRate: begin
           if (data[31:27] != 0) return 1'b0;
           ctl.code_rate = data;
         end
         RegSlew: begin
           ctl.slew = data;
-          ctl.slew_cmd = ctl.slew_cmd + 1'b1;
+          ctl.slew_pending = 1'b1;
         end
-        default: return 1'b0;
+        default:     return 1'b0;
       endcase
       return 1'b1;
     endfunction
@@ -760,13 +787,16 @@ package sx_ref_pkg;
       gen = generation;
       first_visit = 1'b1;
       is_enabled = 1'b1;
+      ctl.carr_pending = 1'b1;
+      ctl.slew_pending = 1'b1;
     endfunction
 
     function void disabled();
       is_enabled = 1'b0;
     endfunction
 
-    function visit_t make_visit(longint block, bit tick = 1'b0, int tick_offset = 0);
+    function visit_t make_visit(longint block, bit tick = 1'b0, int tick_offset = 0,
+                                bit short_group = 1'b0);
       visit_t v;
       v = '0;
       v.chan = chan_t'(chan);
@@ -774,6 +804,7 @@ package sx_ref_pkg;
       v.gen = gen;
       v.block = block_t'(block);
       v.init = first_visit;
+      v.short_group = short_group;
       v.tick = tick;
       v.tick_offset = 10'(tick_offset);
       v.cfg = cfg;
@@ -782,12 +813,15 @@ package sx_ref_pkg;
       return v;
     endfunction
 
+    // The visit's context read clears both pending bits
     function sx_ref_result run(sx_ref_engine engine, longint block, bit tick = 1'b0,
-                               int tick_offset = 0);
+                               int tick_offset = 0, bit short_group = 1'b0);
       sx_ref_result res;
-      res = engine.visit(make_visit(block, tick, tick_offset));
+      res = engine.visit(make_visit(block, tick, tick_offset, short_group));
       nco = res.nco;
       first_visit = 1'b0;
+      ctl.carr_pending = 1'b0;
+      ctl.slew_pending = 1'b0;
       return res;
     endfunction
   endclass

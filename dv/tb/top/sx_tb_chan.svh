@@ -26,10 +26,12 @@ class sx_tb_chan;
   longint enable_block;
 
   // Phase at the enable, phase moves by the rebalancer with the first round
-  // block that sees each, and the block in which a disable was accepted
+  // block of the new phase and the round block of the short visit, and the
+  // block in which a disable was accepted
   int enable_phase;
   longint move_block[$];
   int move_phase[$];
+  longint short_block[$];
   longint disable_block = -1;
 
   // Prediction: dumps, the round block that closed each, the last raw
@@ -39,6 +41,7 @@ class sx_tb_chan;
   longint expected_block[$];
   longint expected_last[$];
   int must_count;
+  int short_visits;
   int boundary_first;
   int boundary_last;
 
@@ -63,11 +66,17 @@ class sx_tb_chan;
     return p;
   endfunction
 
+  function bit short_at(longint block);
+    foreach (short_block[k]) if (short_block[k] == block) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void clear_prediction();
     expected.delete();
     expected_block.delete();
     expected_last.delete();
     must_count = 0;
+    short_visits = 0;
     boundary_first = 0;
     boundary_last = 0;
   endfunction

@@ -2,48 +2,42 @@
 
 // Every sample enters each enabled channel's epoch exactly once
 //
-// The raw dump record has no skipped count, so the step after a span dump
-// (skipped + 1) is taken from the model's dump at the same position.
+// A dump's epoch count is the previous dump's plus one plus the dump's own
+// skipped count, which only a span dump can carry.
 class sx_tb_epoch_check;
+  localparam longint RecEpochMask = 64'h1FF;
+
   static function void check(sx_tb_chan ch);
     int prev_gen = -1;
-    int prev_epoch = 0;
-    bit prev_span = 1'b0;
-    int prev_pos = -1;
+    longint prev_epoch = 0;
     foreach (ch.observed[k]) begin
       sx_tb_record rec = ch.observed[k];
-      int epoch = rec.epoch9();
+      longint epoch = rec.epoch();
+      longint skipped = rec.skipped();
       if (rec.gen() != prev_gen) begin
-        sx_tb_log::check(
-            "epoch continuity", epoch == 0, $sformatf(
-            "%s gen %0d: first dump has epoch %0d, expected 0", ch.name, rec.gen(), epoch));
+        sx_tb_log::check("epoch continuity", epoch == (skipped & RecEpochMask), $sformatf(
+                         "%s gen %0d: first dump has epoch %0d and skipped count %0d",
+                         ch.name,
+                         rec.gen(),
+                         epoch,
+                         skipped
+                         ));
       end else begin
-        int step = 1;
-        int moved = (epoch - prev_epoch + 512) % 512;
-        if (prev_span) begin
-          if (prev_pos < ch.expected.size()) step = int'(ch.expected[prev_pos].d.skipped) + 1;
-          else step = -1;
-        end
-        if (step > 0) begin
-          sx_tb_log::check("epoch continuity", moved == step % 512, $sformatf(
-                           "%s gen %0d: epoch %0d after %0d%s, expected a step of %0d",
-                           ch.name,
-                           rec.gen(),
-                           epoch,
-                           prev_epoch,
-                           prev_span ? " (span)" : "",
-                           step
-                           ));
-        end else begin
-          sx_tb_log::check("epoch continuity", moved != 0, $sformatf(
-                           "%s gen %0d: epoch %0d repeated after a span", ch.name, rec.gen(), epoch
-                           ));
-        end
+        longint moved = (epoch - prev_epoch) & RecEpochMask;
+        sx_tb_log::check("epoch continuity", moved == ((skipped + 1) & RecEpochMask), $sformatf(
+                         "%s gen %0d: epoch %0d after %0d with skipped count %0d",
+                         ch.name,
+                         rec.gen(),
+                         epoch,
+                         prev_epoch,
+                         skipped
+                         ));
       end
+      sx_tb_log::check(
+          "skipped only on a span dump", skipped == 0 || (rec.span() && rec.invalid()), $sformatf(
+          "%s: skipped count %0d on a dump without the span and invalid flags", ch.name, skipped));
       prev_gen   = rec.gen();
       prev_epoch = epoch;
-      prev_span  = rec.span();
-      prev_pos   = k;
     end
   endfunction
 endclass

@@ -41,6 +41,8 @@ class sx_tb_env;
 
   bit check_latency = 1'b1;
   bit drop_tolerant[2];
+  int drop_windows_allowed = 1;
+  bit ignore_client[2];
   longint seed;
   int first_segment;
   int tracking_records;
@@ -51,7 +53,9 @@ class sx_tb_env;
   int latency_unmeasured;
   int enable_busy;
   int moves;
+  longint rebalance_done_block = -1;
   longint latency_max[2];
+  longint written_max[2];
   int events_compared;
 
   function new(virtual sx_tb_ctl_if ctl, virtual sx_tb_axil_if lite0, virtual sx_tb_axil_if lite1,
@@ -135,6 +139,19 @@ class sx_tb_env;
     poll_lock[client].get();
     ring[client].poll();
     poll_lock[client].put();
+  endtask
+
+  // One client's reader alone, so its ring fills while the other keeps reading
+  task pause_reader(int client);
+    ring[client].stop();
+    poll_lock[client].get();
+    poll_lock[client].put();
+  endtask
+
+  task resume_reader(int client);
+    fork
+      reader_loop(client);
+    join_none
   endtask
 
   task stop_readers();
@@ -422,8 +439,20 @@ class sx_tb_env;
                          "rebalance moves channel %0d, unknown to the bench", moved[k].chan));
         continue;
       end
-      mover.move_block.push_back(block);
-      mover.move_phase.push_back(moved[k].to);
+      // The phase switches when the next round of the old phase starts, and
+      // the round of the new phase after it makes the short visit. The bench
+      // lets one rebalance finish before the next disable, so each move is
+      // planned at its own disable.
+      begin
+        longint switch_block = block;
+        longint short_block;
+        while (int'(switch_block % 4) != moved[k].from) switch_block++;
+        short_block = switch_block + (moved[k].to - moved[k].from + 4) % 4;
+        mover.move_block.push_back(switch_block + 1);
+        mover.move_phase.push_back(moved[k].to);
+        mover.short_block.push_back(short_block);
+        if (short_block + 1 > rebalance_done_block) rebalance_done_block = short_block + 1;
+      end
       mover.phase = moved[k].to;
       moves++;
       sx_tb_log::info($sformatf(
@@ -460,6 +489,14 @@ class sx_tb_env;
     specs.push_back(spec);
     sats.push_back(plan_satellite(spec));
   endfunction
+
+  // Until a rebalance in progress has made its short visit and released the held charge
+  task wait_rebalance();
+    if (fe.block_now() <= rebalance_done_block) begin
+      wait_blocks(int'(rebalance_done_block - fe.block_now() + 1));
+      fe.wait_block_offset(32);
+    end
+  endtask
 
   task stop_core_clock(longint fe_cycles);
     ctl.core_run = 1'b0;
@@ -536,16 +573,24 @@ class sx_tb_env;
     foreach (void_blocks[k]) samples.mark_void(void_blocks[k]);
   endfunction
 
-  // Boundary sample of a visit in the plain case: no init, span or slew
-  function int boundary_of(nco_t prior, ctl_t ctl_words, cfg_t cfg, longint block);
+  // Boundary sample of a visit in the plain case: no init, span or slew.
+  // A short visit starts at the channel's next block.
+  function int boundary_of(nco_t prior, ctl_t ctl_words, cfg_t cfg, longint block, bit short_group,
+                           output longint b0);
     longint m = cfg.decim ? 4 : 1;
-    longint b0 = cfg.decim ? block - 3 : block;
     longint cs = longint'(ctl_words.code_rate) * m;
     longint dlen = longint'(cfg.dump_len_m1) + 1;
     longint c0 = longint'(prior.code_chip);
     longint f0 = longint'(prior.code_frac);
-    if (b0 != longint'(prior.next_block) || ctl_words.slew_cmd != prior.slew_applied) return -1;
-    for (int n = 1; n <= BlockSamples; n++) begin
+    int visit_samples;
+    b0 = cfg.decim ? block - 3 : block;
+    if (short_group && cfg.decim && longint'(prior.next_block) >= block - 2 &&
+        longint'(prior.next_block) <= block) begin
+      b0 = longint'(prior.next_block);
+    end
+    visit_samples = int'(BlockSamples * (block - b0 + 1) / m);
+    if (b0 != longint'(prior.next_block) || ctl_words.slew_pending) return -1;
+    for (int n = 1; n <= visit_samples; n++) begin
       longint here = (c0 + ((f0 + n * cs) >> 32)) / dlen;
       longint previous = (c0 + ((f0 + (n - 1) * cs) >> 32)) / dlen;
       if (here > previous) return n;
@@ -560,6 +605,7 @@ class sx_tb_env;
       sx_ref_channel model = new(ch.abs, 1'(ch.client));
       int live = 0;
       ch.clear_prediction();
+      if (ignore_client[ch.client]) continue;
       if (!ch.enabled && ch.disable_block < 0) continue;
       model.code_words_owned = code_words(ch.client);
       foreach (ch.setup_offset[k])
@@ -569,6 +615,8 @@ class sx_tb_env;
         sx_ref_result res;
         nco_t prior;
         bit was_first;
+        bit short_group;
+        longint b0;
         int boundary;
         while (live < ch.live_block.size() && ch.live_block[live] <= b) begin
           void'(model.write_reg(page_word(ch.live_offset[live]), ch.live_data[live]));
@@ -580,13 +628,14 @@ class sx_tb_env;
         if (ch.decim && int'(b % 4) != ch.phase_at(b)) continue;
         prior = model.nco;
         was_first = model.first_visit;
-        boundary = was_first ? -1 : boundary_of(prior, model.ctl, model.cfg, b);
-        res = model.run(engine, b);
+        short_group = ch.short_at(b);
+        boundary = was_first ? -1 : boundary_of(prior, model.ctl, model.cfg, b, short_group, b0);
+        res = model.run(engine, b, 1'b0, 0, short_group);
+        if (short_group && res.mode == VisitCompute) ch.short_visits++;
         foreach (res.dumps[k]) begin
           longint last = -1;
           if (k == res.dumps.size() - 1 && res.mode == VisitCompute && boundary > 0) begin
-            last = ch.decim ? 4 * (64 * (b - 3) + boundary - 1) + 3 :
-                BlockSamples * b + boundary - 1;
+            last = ch.decim ? 4 * (64 * b0 + boundary - 1) + 3 : BlockSamples * b + boundary - 1;
             if (boundary == 1) ch.boundary_first++;
             if (boundary == BlockSamples) ch.boundary_last++;
           end
@@ -614,6 +663,7 @@ class sx_tb_env;
     for (int c = 0; c < 2; c++) begin
       foreach (ring[c].records[k]) begin
         sx_tb_record rec = ring[c].records[k];
+        if (ignore_client[c] && rec.kind() != RecEvent) continue;
         case (rec.kind())
           RecRawDump: begin
             sx_tb_chan ch = find_chan(c, rec.chan());
@@ -634,7 +684,7 @@ class sx_tb_env;
       end
     end
 
-    foreach (chans[k]) compare_chan(chans[k]);
+    foreach (chans[k]) if (!ignore_client[chans[k].client]) compare_chan(chans[k]);
     foreach (chans[k]) if (!drop_tolerant[chans[k].client]) sx_tb_epoch_check::check(chans[k]);
     for (int c = 0; c < 2; c++) sx_tb_tick_check::check(c, ticks[c]);
     compare_events(client_events);
@@ -692,6 +742,7 @@ class sx_tb_env;
                    $signed(want[56+48*j+:24]));
         end
       end
+      rec.model_skipped = longint'(ch.expected[at].d.skipped);
       ch.matched.push_back(at);
       next = at + 1;
       dumps_compared++;
@@ -708,6 +759,9 @@ class sx_tb_env;
         longint limit = ch.decim ? 17920 : 7168;
         if (cycle < 0) continue;
         latency = rec.landed_cycle - fe.core_cycle_at[cycle];
+        if (rec.written_cycle - fe.core_cycle_at[cycle] > written_max[ch.decim]) begin
+          written_max[ch.decim] = rec.written_cycle - fe.core_cycle_at[cycle];
+        end
         sx_tb_log::check("dump latency", latency <= limit, $sformatf(
                          "%s dump %0d landed %0d cycles after its last sample (limit %0d)",
                          ch.name,
@@ -728,7 +782,7 @@ class sx_tb_env;
                      ch.must_count,
                      ch.expected.size()
                      ));
-    sx_tb_log::check("one drop window", windows <= 1, $sformatf(
+    sx_tb_log::check("one drop window", windows <= drop_windows_allowed, $sformatf(
                      "%s: records missing in %0d places", ch.name, windows));
   endfunction
 
@@ -803,6 +857,8 @@ class sx_tb_env;
              dumps_compared, dumps_valid, dumps_span, events_compared, latency_checked);
     $display("  worst dump latency: full rate %0d cycles, decimated %0d cycles", latency_max[0],
              latency_max[1]);
+    $display("  worst last-beat latency: full rate %0d cycles, decimated %0d cycles",
+             written_max[0], written_max[1]);
     if (latency_unmeasured > 0) begin
       $display("  %0d valid dumps without a latency measurement", latency_unmeasured);
     end

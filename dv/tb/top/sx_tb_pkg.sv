@@ -14,4 +14,5 @@ package sx_tb_pkg;
   `include "sx_tb_check.svh"
   `include "sx_tb_env.svh"
   `include "sx_tb_tests.svh"
+  `include "sx_tb_tests_sys.svh"
 endpackage

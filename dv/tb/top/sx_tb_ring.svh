@@ -23,6 +23,18 @@ class sx_tb_record;
     return int'(data[31:23]);
   endfunction
 
+  // The raw dump record carries only the low epoch bits and no skipped
+  // count, so the scoreboard fills in the model's count of the matched dump
+  longint model_skipped;
+
+  function longint epoch();
+    return longint'(data[31:23]);
+  endfunction
+
+  function longint skipped();
+    return model_skipped;
+  endfunction
+
   function bit gap();
     return data[4];
   endfunction

@@ -931,8 +931,9 @@ endclass
 // full-rate ones. It disables the 24 decimated channels that started in
 // phases 0 to 2 and spends the freed units on full-rate channels, one
 // enable after every fourth disable, which is the disable that moves a
-// channel. Client 1 tracks at its full quota throughout, so the block stays
-// at 94 units apart from the few blocks between a disable and its enable.
+// channel. Each disable waits for the rebalance before it to finish. Client
+// 1 tracks at its full quota throughout, so the block stays at 94 units
+// apart from the few blocks between a disable and its enable.
 class sx_tb_test_churn extends sx_tb_test;
   int chan_split = 78;
   int full_count[2] = '{39, 46};
@@ -1018,6 +1019,7 @@ class sx_tb_test_churn extends sx_tb_test;
       for (int p = 0; p < 3; p++) begin
         if (k >= leaving[p].size()) continue;
         env.timed_disable(leaving[p][k]);
+        env.wait_rebalance();
         order++;
         if (order % 4 == 0 && order / 4 <= extra.size()) begin
           env.enable_channel(extra[order/4-1], 1'b1);
@@ -1059,6 +1061,7 @@ class sx_tb_test_churn extends sx_tb_test;
   virtual function bit reached();
     bit ok = 1'b1;
     int moved_spans = 0;
+    int moved_short = 0;
     int moved = 0;
     int counts[4] = '{0, 0, 0, 0};
     foreach (chans[k]) begin
@@ -1068,15 +1071,26 @@ class sx_tb_test_churn extends sx_tb_test;
       if (chans[k].move_block.size() > 0) begin
         int spans = 0;
         moved++;
-        foreach (chans[k].matched[j]) if (chans[k].expected[chans[k].matched[j]].d.span) spans++;
+        foreach (chans[k].matched[j]) begin
+          int at = chans[k].matched[j];
+          if (chans[k].expected[at].d.span && chans[k].expected_block[at] >= chans[k].move_block[0])
+            spans++;
+        end
         if (spans > 0) moved_spans++;
+        if (chans[k].short_visits == chans[k].move_block.size()) moved_short++;
       end
       if (chans[k].disable_block < 0) ok &= valid_dumps(chans[k], 2);
     end
     foreach (extra[k]) if (extra[k].enabled) ok &= valid_dumps(extra[k], 1);
-    sx_tb_log::check("moves made", moved >= 1 && moved_spans == moved, $sformatf(
-                     "%0d channels moved, %0d of them with a span dump", moved, moved_spans));
-    ok &= moved >= 1 && moved_spans == moved;
+    // A move hands the channel over with a short visit, so no epoch is lost
+    sx_tb_log::check("moves made", moved >= 1 && moved_spans == 0 && moved_short == moved,
+                     $sformatf(
+                     "%0d channels moved, %0d with a span dump, %0d with their short visits",
+                     moved,
+                     moved_spans,
+                     moved_short
+                     ));
+    ok &= moved >= 1 && moved_spans == 0 && moved_short == moved;
     foreach (counts[p]) begin
       sx_tb_log::check("phases balanced", counts[p] == 2, $sformatf(
                        "client 0 phase %0d holds %0d decimated channels", p, counts[p]));
@@ -1166,6 +1180,6 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
       sx_tb_test_churn test = new(vifs, seed, name);
       return test;
     end
-    default: return null;
+    default: return make_sys_test(name, vifs, seed);
   endcase
 endfunction

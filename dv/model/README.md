@@ -39,13 +39,15 @@ that a block has been overwritten because the engine is late.
 
 `new(sx_ref_code_mem code, sx_ref_samples samples)`, with the field
 `part_t part` (only `code_split` is used). `sx_ref_result visit(visit_t v)`
-runs the seven visit steps on the context carried by `v` and returns:
+runs the seven visit steps on the context carried by `v` and returns the
+result below. The pending bits come in `v.ctl`, and `v.short_group` marks the
+short visit of a moved decimated channel.
 
 | field of `sx_ref_result` | meaning |
 |---|---|
 | `nco_t nco` | state written back |
 | `visit_mode_e mode` | compute, no-op or void |
-| `sx_ref_dump dumps[$]` | closed epochs in the order they leave the engine |
+| `sx_ref_dump dumps[$]` | the closed epoch, at most one per visit |
 | `bit tick_valid`, `tick_latch_t tick` | tick latch when `v.tick` is set |
 
 `sx_ref_dump` holds `dump_t d`, prints it with `sprint()` and encodes it with
@@ -60,10 +62,10 @@ record.
 
 | method | use |
 |---|---|
-| `bit write_reg(chan_reg_e word, bit [31:0] data)` | channel page write; FREQ_HI and SLEW bump their command numbers; 0 where the page answers SLVERR (field range, structural write while enabled, code outside `code_words_owned` when that is set) |
-| `enabled(gen_t gen)`, `disabled()` | enable sets the first-visit flag |
-| `visit_t make_visit(block, tick, tick_offset)` | the visit the scheduler would issue |
-| `sx_ref_result run(sx_ref_engine e, block, tick, tick_offset)` | visit, keep the new `nco`, clear the first-visit flag |
+| `bit write_reg(chan_reg_e word, bit [31:0] data, cmd_src_e src = SrcHost)` | channel page write; FREQ_HI and SLEW set their pending bits; 0 where the page answers SLVERR (field range, reserved bits, structural write while enabled, code outside `code_words_owned` when that is set) or the executor drops a control write of a source that does not own the control words in the channel's loop mode |
+| `enabled(gen_t gen)`, `disabled()` | enable sets the first-visit flag and both pending bits |
+| `visit_t make_visit(block, tick, tick_offset, short_group)` | the visit the scheduler would issue |
+| `sx_ref_result run(sx_ref_engine e, block, tick, tick_offset, short_group)` | visit, keep the new `nco`, clear the first-visit flag and both pending bits |
 
 ### Admission: `sx_ref_admission`
 
@@ -72,8 +74,12 @@ ctl_t ctl)` applies the rules of the scheduler page in order and, when
 accepted, charges the cost, bumps `gen[chan]` and picks the decimation phase
 (`phase[chan]`). `admit_e disable_chan(int chan)` releases the cost and marks
 the channel draining until `drained(chan)`. `owner(chan)`, `cost[2]` and the
-static `cfg_ok(cfg, ctl)` are public. Rebalancing of decimation phases after a
-disable is not modelled.
+static `cfg_ok(cfg, ctl)` are public. `rebalance(client, moves)` gives the
+moves that bring a client's phases back within one, in the order the
+scheduler plans them. When each move switches and when its short visit runs
+depends on the rounds, so a bench derives that from the block of the disable.
+The cost of a decimated channel is released at once, which matches the
+hardware once the rebalance has finished.
 
 ### Ideal path: `sx_ref_ideal`
 
@@ -104,8 +110,9 @@ Where the specification leaves a choice, the model takes the reading below.
 | tick latch of a visit that does not compute | `invalid` is set; the other fields hold the state at the visit start and are not compared |
 | tick latch of a visit that spans and then computes | valid, because the latched sample was correlated |
 | saturated flag | set by a clamp of any of the twenty accumulators, reported or not |
-| `skipped` in the NCO state | the count the epoch in progress will report, so zero except within a span |
+| `skipped` in the NCO state | the count the epoch in progress will report, zero until a span crosses a boundary |
 | N of an epoch opened by a span | the visit's configured N |
-| span and void check in one visit | two separate span advances, each with its own dump |
+| span and void check in one visit | two separate span advances, whose skipped counts add up |
+| commands on a no-op visit | applied, and the state is written back with them |
 | gap at a block edge | a block is void only if it lost one of its own samples |
 | data code length | the primary length, for the page's partition check |

@@ -303,6 +303,15 @@ package sx_ref_pkg;
       d.span = ep_span;
       d.skipped = 16'(ep_skipped);
       d.rec_raw = v.cfg.rec_raw;
+      d.trk.boc = v.cfg.boc;
+      d.trk.pilot = v.cfg.pilot;
+      d.trk.dump_len_m1 = v.cfg.dump_len_m1;
+      d.trk.coh_k = v.cfg.coh_k;
+      d.trk.coh_offset = v.cfg.coh_offset;
+      d.trk.loop = v.cfg.loop;
+      d.trk.loop_bw = v.cfg.loop_bw;
+      d.carr_freq = CarrFreqW'(freq);
+      d.code_rate = v.ctl.code_rate;
       for (int j = 0; j < NumCorr; j++) begin
         if (j == DataArm || (j >= 4 - ep_taps && j <= 4 + ep_taps)) begin
           d.corr[j].i = AccW'(acc_i[j]);
@@ -330,6 +339,7 @@ package sx_ref_pkg;
       longint slen;
       longint crossed;
       longint step;
+      longint freq_before;
       k = blocks & 64'hFF_FFFF;
       samples_in_span = (BlockSamples * k) / m;
       cs = longint'(v.ctl.code_rate) * m;
@@ -345,6 +355,7 @@ package sx_ref_pkg;
       chip = mod_pos(t, len);
       sec = mod_pos(sec + floor_div(t, len), slen);
       phi = (phi + samples_in_span * step) & Mask32;
+      freq_before = freq;
       freq = wrap48(freq + k * longint'($signed(v.ctl.carr_rate)));
 
       if (crossed == 0) begin
@@ -354,7 +365,12 @@ package sx_ref_pkg;
         ep_invalid = 1'b1;
         ep_span = 1'b1;
         ep_skipped = (crossed - 1 > 65535) ? 65535 : crossed - 1;
-        res.dumps.push_back(close_epoch(v));
+        begin
+          sx_ref_dump spanned;
+          spanned = close_epoch(v);
+          spanned.d.carr_freq = CarrFreqW'(freq_before);
+          res.dumps.push_back(spanned);
+        end
         epoch = (epoch + crossed) & Mask32;
         open_epoch(int'(v.cfg.taps_n));
         if (!(mod_pos(chip, dlen) == 0 && frac == 0)) begin

@@ -20,7 +20,7 @@ MACRO_BB := syn/asap7_macros_bb.v
 SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
   --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2
 
-.PHONY: all lint elab test build format clean mutants
+.PHONY: all lint elab test build format clean mutants formal
 
 all: lint elab test
 
@@ -71,3 +71,19 @@ synth:
 MUTANT_UNITS ?= ingest corr sched port
 mutants:
 	python3 dv/mutants/mutants.py run $(MUTANT_UNITS) -j 4
+
+# Proofs of dv/formal/<name>/<name>.sby; anything but a pass fails
+formal:
+	@mkdir -p build/formal
+	@status=0; \
+	for proof in dv/formal/*/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  rm -rf build/formal/$$name; \
+	  if TMPDIR=/tmp timeout 1200 sby -f -d build/formal/$$name $$proof > build/formal/$$name.log 2>&1 && \
+	     grep -q "DONE (PASS" build/formal/$$name.log; then \
+	    echo "PASS  $$name"; \
+	  else \
+	    echo "FAIL  $$name (build/formal/$$name.log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status

@@ -105,6 +105,28 @@ module tb_fifo;
         .count_o    (count)
     );
 
+    // Ordering checker of the proof, here on every 2^CheckW-th push
+    localparam int unsigned CheckW = CountWidth + 1;
+    logic [CheckW-1:0] watch = CheckW'($urandom);
+
+    sx_fifo_order_check #(
+        .Width (Width),
+        .Depth (Depth),
+        .CountW(CheckW)
+    ) u_check (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .watch_i    (watch),
+        .flush_i    (flush),
+        .in_valid_i (in_valid),
+        .in_ready_i (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_i(out_valid),
+        .out_ready_i(out_ready),
+        .out_data_i (out_data),
+        .count_i    (count)
+    );
+
     logic [Width-1:0] model[$];
     int unsigned edges_out_of_reset = 0;
     int unsigned pushes = 0;

@@ -61,11 +61,17 @@ clean:
 SYNTH_FLOW = nice -n 15 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
-.PHONY: synth
+.PHONY: synth pnr
 
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+
+# Layout of one unit through the whole flow, from the same config and SDC
+PNR_UNIT ?= sx_ingest
+pnr:
+	DESIGN_NAME=$(PNR_UNIT) nice -n 15 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr
 
 # Planted faults of the units whose own tests pass, each on a copy of the tree
 MUTANT_UNITS ?= ingest corr sched port

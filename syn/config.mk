@@ -2,7 +2,7 @@
 
 SX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-export DESIGN_NAME = sx_top
+export DESIGN_NAME ?= sx_top
 export PLATFORM    = asap7
 
 # Sources from the shipped file list
@@ -38,3 +38,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
+
+# Layout of one unit at a time
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

@@ -1,6 +1,6 @@
 # Timing constraints for sx_top (ASAP7, times in ps)
 
-current_design sx_top
+current_design $::env(DESIGN_NAME)
 
 # Clocks
 # The front-end clock has no phase relation to the core clock, and every

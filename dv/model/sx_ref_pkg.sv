@@ -304,6 +304,15 @@ package sx_ref_pkg;
       d.span = ep_span;
       d.skipped = SkippedW'(ep_skipped);
       d.rec_raw = v.cfg.rec_raw;
+      d.trk.boc = v.cfg.boc;
+      d.trk.pilot = v.cfg.pilot;
+      d.trk.dump_len_m1 = v.cfg.dump_len_m1;
+      d.trk.coh_k = v.cfg.coh_k;
+      d.trk.coh_offset = v.cfg.coh_offset;
+      d.trk.loop = v.cfg.loop;
+      d.trk.loop_bw = v.cfg.loop_bw;
+      d.carr_freq = CarrFreqW'(freq);
+      d.code_rate = v.ctl.code_rate;
       for (int j = 0; j < NumCorr; j++) begin
         if (j == DataArm || (j >= 4 - ep_taps && j <= 4 + ep_taps)) begin
           d.corr[j].i = AccW'(acc_i[j]);

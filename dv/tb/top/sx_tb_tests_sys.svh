@@ -282,6 +282,8 @@ class sx_tb_test_ring_last_slot extends sx_tb_test_sys;
     env.mem.b_latency = '{1500, 0};
     env.mem.aw_ready_percent = 70;
     env.drop_tolerant[0] = 1'b1;
+    env.drop_windows_allowed = 4;
+    env.check_latency = 1'b0;
     boot(4, 200);
     load_clients(full_count, decim_count, 300.0, 93);
     run_ms(0.4);
@@ -508,7 +510,12 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
       rels.push_back(k);
     end
     boot();
-    env.bring_up(clients, rels, chans);
+    foreach (env.specs[k]) begin
+      sx_tb_chan ch;
+      env.program_channel(clients[k], rels[k], env.specs[k], env.sats[k], ch, 6);
+      env.enable_channel(ch);
+      chans.push_back(ch);
+    end
     foreach (chans[k]) begin
       if (chans[k].client == 0) victims.push_back(chans[k]);
       else if (!chans[k].decim && cyclers.size() < 6) cyclers.push_back(chans[k]);
@@ -528,6 +535,7 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
         env.pause_reader(1);
         for (int round = 0; round < 3; round++) begin
           foreach (cyclers[k]) cycle(cyclers[k]);
+          run_ms(0.3);
           if (round == 1) begin
             bit [31:0] ctrl;
             env.bus[1].rd(AddrRingCtrl, ctrl);

@@ -18,7 +18,9 @@ Testbenches
 bench             scope
 ================  ================================================================
 ``top``           ``sx_top`` with AXI4-Lite drivers for both clients, an AXI4
-                  memory with random backpressure and injectable SLVERR, a
+                  memory with random backpressure, a write-response latency
+                  per client and injectable SLVERR that follows each ring's
+                  issue and commit pointers and checks every burst's slot, a
                   front-end driver that can stop the core clock or drop valid,
                   a ring reader that works as software does, the scoreboard and
                   the invariant checkers
@@ -69,6 +71,21 @@ full_load              exactly 94 units of full-rate and decimated channels of b
                        clients, latency of every dump against its target
 churn                  bulk decimated disables and full-rate enables by one client
                        while the other tracks at full quota, latency on every dump
+sys_burst_latency      94 units with every channel dumping in one round, raw
+                       records, a 500-cycle write response and random AW and W
+                       backpressure: nothing dropped and every dump on time
+sys_slow_client        client 1's ring answers after 2,000 cycles while client 0
+                       runs its peak load at 500 cycles and drops nothing
+sys_error_outstanding  an error response with several bursts outstanding halts
+                       the ring at the last OKAY, and a restart writes on from it
+sys_ring_last_slot     a 16-record ring filled to its last slot with bursts in
+                       flight and slow responses, no unread record overwritten
+sys_slew_freq          a slew and a frequency write before one visit, a frequency
+                       write one visit after a slew, and sixteen slews between
+                       two visits of a decimated channel
+sys_isolation          client 1 cycles enables, fills its ring and gets error
+                       responses while client 0's pages, quota, states and
+                       records are checked throughout
 =====================  ==========================================================
 
 Invariant checkers
@@ -77,16 +94,17 @@ Invariant checkers
 The scoreboard checks three invariants on every record.
 
 * Every sample enters each enabled channel's epoch exactly once. The checker
-  follows each channel's epoch count through its dumps, and a step other than
-  one must match the span the model computed for that gap.
+  follows each channel's epoch count through its dumps, and every step must
+  be one plus the dump's skipped count, which only a span dump can carry.
 * All records of one tick carry one sample index. The checker runs on every
   tick record, but the tick issue is not built yet, so it has had no record
   to check. It is not counted as covered.
 * Nothing one client does changes the other's contexts, records or quota.
-  The ``churn``, ``axi_slverr`` and ``ring_window`` tests check the quiet
-  client's records bit-exactly while the other churns, gets error responses or
-  misconfigures its ring. The isolation test under a flooding search client
-  waits for the search engine.
+  The ``churn``, ``axi_slverr``, ``ring_window``, ``sys_slow_client`` and
+  ``sys_isolation`` tests check the quiet client's records bit-exactly while
+  the other churns, gets error responses, misconfigures its ring or lets it
+  fill. ``sys_isolation`` also reads back the quiet client's pages, cost and
+  channel states while the other works.
 
 Planted faults
 --------------

@@ -46,6 +46,7 @@ class sx_tb_env;
   longint seed;
   int first_segment;
   int tracking_records;
+  int search_records;
   int dumps_compared;
   int dumps_valid;
   int dumps_span;
@@ -677,6 +678,7 @@ class sx_tb_env;
           RecEvent: client_events[c].push_back(rec);
           RecTick: ticks[c].push_back(rec);
           RecTracking: tracking_records++;
+          RecSearch: search_records++;
           default: begin
             sx_tb_log::error($sformatf("client %0d unexpected record: %s", c, rec.describe()));
           end

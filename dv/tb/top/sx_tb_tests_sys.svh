@@ -94,6 +94,28 @@ class sx_tb_test_sys extends sx_tb_test;
     return ok;
   endfunction
 
+  // Disable, wait for the drain, move the start block and enable again
+  task cycle(sx_tb_chan ch);
+    bit [31:0] state;
+    int resp;
+    int tries = 0;
+    env.bus[ch.client].write(AddrChDisable, 32'(ch.rel), resp);
+    sx_tb_log::check("aggressor disable", resp == RespOkay, $sformatf(
+                     "%s disable response %0d", ch.name, resp));
+    void'(env.admission.disable_chan(ch.abs));
+    ch.mirror.disabled();
+    do begin
+      repeat (200) @(posedge vifs.ctl.clk);
+      env.bus[ch.client].rd(page_addr(ch.rel, PageState), state);
+      tries++;
+    end while (state[1] && tries < 50);
+    sx_tb_log::check("aggressor drained", !state[1], $sformatf("%s still draining", ch.name));
+    env.admission.drained(ch.abs);
+    ch.start_block = env.fe.block_now() + 4;
+    env.page_write(ch, PageStart, 32'(ch.start_block), 1'b0);
+    env.enable_channel(ch);
+  endtask
+
   // Dumps the model predicts for a client's channels that never arrived
   function int missing_dumps(int client);
     int missing = 0;
@@ -467,29 +489,6 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
     context_checks++;
   endtask
 
-  // Disable, wait for the drain, move the start block and enable again
-  task cycle(sx_tb_chan ch);
-    bit [31:0] state;
-    int resp;
-    int tries = 0;
-    env.bus[1].write(AddrChDisable, 32'(ch.rel), resp);
-    sx_tb_log::check("aggressor disable", resp == RespOkay, $sformatf(
-                     "%s disable response %0d", ch.name, resp));
-    void'(env.admission.disable_chan(ch.abs));
-    ch.mirror.disabled();
-    do begin
-      repeat (200) @(posedge vifs.ctl.clk);
-      env.bus[1].rd(page_addr(ch.rel, PageState), state);
-      tries++;
-    end while (state[1] && tries < 50);
-    sx_tb_log::check("aggressor drained", !state[1], $sformatf("%s still draining", ch.name));
-    env.admission.drained(ch.abs);
-    ch.start_block = env.fe.block_now() + 4;
-    env.page_write(ch, PageStart, 32'(ch.start_block), 1'b0);
-    env.enable_channel(ch);
-    cycles_done++;
-  endtask
-
   virtual task run();
     int clients[$];
     int rels[$];
@@ -534,7 +533,10 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
         // Client 1 stops reading, so its ring fills, and cycles its channels
         env.pause_reader(1);
         for (int round = 0; round < 3; round++) begin
-          foreach (cyclers[k]) cycle(cyclers[k]);
+          foreach (cyclers[k]) begin
+            cycle(cyclers[k]);
+            cycles_done++;
+          end
           run_ms(0.3);
           if (round == 1) begin
             bit [31:0] ctrl;
@@ -573,6 +575,677 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
   endfunction
 endclass
 
+// Search registers of each client's map
+localparam bit [19:0] AddrJobCode = 20'h00100;
+localparam bit [19:0] AddrJobCodeRate = 20'h00104;
+localparam bit [19:0] AddrJobPhase = 20'h00108;
+localparam bit [19:0] AddrJobGrid = 20'h0010C;
+localparam bit [19:0] AddrJobFreq = 20'h00110;
+localparam bit [19:0] AddrJobSpacing = 20'h00114;
+localparam bit [19:0] AddrJobThreshold = 20'h00118;
+localparam bit [19:0] AddrJobFlags = 20'h0011C;
+localparam bit [19:0] AddrJobSubmit = 20'h00120;
+localparam bit [19:0] AddrJobCancel = 20'h00124;
+localparam bit [19:0] AddrSearchStatus = 20'h00128;
+localparam int IrqSearchDone = 6;
+localparam int IrqSearchCancelled = 7;
+
+// Nominal code rate, 1.023 Mchip/s at 40.92 Msps in 2^-32 chip per raw sample
+localparam longint NominalCodeRate = 64'd107374182;
+
+// One search job as a client stages it
+class sx_tb_search_job;
+  int code_base;
+  int code_len = 1023;
+  bit boc;
+  longint code_rate = NominalCodeRate;
+  int start_phase;
+  int phases = 64;
+  int step = 1;
+  int bin_count = 1;
+  int center_hz;
+  int spacing_hz = 500;
+  int sums = 1;
+  int threshold = 16'hFFFF;
+  bit fine;
+  bit reuse = 1'b1;
+  bit handover;
+  int chan;
+endclass
+
+// A search result as the client reads it from its ring
+class sx_tb_search_result;
+  sx_tb_record rec;
+  longint landed;
+
+  function bit detected();
+    return rec.data[5];
+  endfunction
+
+  function bit cancelled();
+    return rec.data[6];
+  endfunction
+
+  function bit invalid_snap();
+    return rec.data[7];
+  endfunction
+
+  function int slot();
+    return int'(rec.data[10:8]);
+  endfunction
+
+  function bit attempted();
+    return rec.data[12];
+  endfunction
+
+  function bit fine_valid();
+    return rec.data[13];
+  endfunction
+
+  function bit captured();
+    return rec.data[14];
+  endfunction
+
+  function admit_e outcome();
+    return admit_e'(rec.data[26:24]);
+  endfunction
+
+  function int step();
+    return int'(rec.data[31:28]);
+  endfunction
+
+  // Projected channel state of an attempted hand-over
+  function bit [31:0] start_block();
+    return rec.data[351:320];
+  endfunction
+
+  function bit [13:0] init_chip();
+    return rec.data[365:352];
+  endfunction
+
+  function bit [31:0] init_frac();
+    return rec.data[415:384];
+  endfunction
+
+  function bit [47:0] carr_word();
+    return rec.data[463:416];
+  endfunction
+
+  function bit [31:0] code_rate();
+    return rec.data[511:480];
+  endfunction
+endclass
+
+class sx_tb_test_search extends sx_tb_test_sys;
+  int code_base[2];
+  int submitted[2];
+  int refused_submits[2];
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  // Stages a job and submits it; the slot comes from SEARCH_STATUS
+  task submit_job(int client, sx_tb_search_job job, output bit accepted, output int slot);
+    bit [31:0] status;
+    int resp;
+    env.bus[client].wr(AddrJobCode,
+                       32'(job.code_base) | (32'(job.code_len - 1) << 16) | (32'(job.boc) << 31));
+    env.bus[client].wr(AddrJobCodeRate, job.code_rate[31:0]);
+    env.bus[client].wr(AddrJobPhase, 32'(job.start_phase));
+    env.bus[client].wr(AddrJobGrid,
+                       32'(job.phases - 1) | (32'(job.step) << 11) |
+                       (32'(job.bin_count - 1) << 19) | (32'(job.sums - 1) << 25));
+    env.bus[client].wr(AddrJobFreq, 32'(job.center_hz));
+    env.bus[client].wr(AddrJobSpacing, 32'(job.spacing_hz));
+    env.bus[client].wr(AddrJobThreshold, 32'(job.threshold));
+    env.bus[client].wr(
+        AddrJobFlags,
+        32'(job.fine) | (32'(job.reuse) << 1) | (32'(job.handover) << 2) | (32'(job.chan) << 4));
+    env.bus[client].write(AddrJobSubmit, 32'h1, resp);
+    env.bus[client].rd(AddrSearchStatus, status);
+    accepted = resp == RespOkay;
+    slot = int'(status[6:4]);
+    sx_tb_log::check(
+        "submit outcome", accepted == (status[1:0] == 2'd0), $sformatf(
+        "client %0d JOB_SUBMIT response %0d with SEARCH_STATUS 0x%04h", client, resp, status[15:0]
+        ));
+    if (accepted) submitted[client]++;
+    else refused_submits[client]++;
+  endtask
+
+  task cancel_job(int client, int slot, output bit found);
+    int resp;
+    env.bus[client].write(AddrJobCancel, 32'(slot), resp);
+    found = resp == RespOkay;
+  endtask
+
+  // Search results that have reached the client's ring, in order
+  function void results(int client, ref sx_tb_search_result out[$]);
+    out.delete();
+    foreach (env.ring[client].records[k]) begin
+      if (env.ring[client].records[k].kind() == RecSearch) begin
+        sx_tb_search_result r = new();
+        r.rec = env.ring[client].records[k];
+        r.landed = r.rec.written_cycle;
+        out.push_back(r);
+      end
+    end
+  endfunction
+
+  task wait_results(int client, int count, int limit_ms);
+    sx_tb_search_result got[$];
+    longint deadline = env.fe.block_now() + longint'(limit_ms) * SamplesPerMs / BlockSamples;
+    forever begin
+      env.poll(client);
+      results(client, got);
+      if (got.size() >= count || env.fe.block_now() > deadline) break;
+      repeat (2000) @(posedge vifs.ctl.clk);
+    end
+    sx_tb_log::check("search results arrived", got.size() >= count, $sformatf(
+                     "client %0d: %0d search results, expected %0d", client, got.size(), count));
+  endtask
+
+  // Code chips of a satellite at a raw sample, as the channel set-up derives them
+  function real chips_at(sx_sat sat, longint index);
+    longint code_rate;
+    longint init_chip;
+    longint init_frac;
+    longint init_sec;
+    longint init_carr;
+    longint carr_freq;
+    longint carr_rate;
+    longint block = index / BlockSamples;
+    env.nco_for(sat, block, code_rate, init_chip, init_frac, init_sec, init_carr, carr_freq,
+                carr_rate);
+    return real'(init_chip) + real'(init_frac) / 4294967296.0 +
+        real'(code_rate) / 4294967296.0 * real'(index - block * BlockSamples);
+  endfunction
+
+  // Decimated code phase of a satellite for a snapshot that starts at raw
+  // sample start: the code period begins at raw sample start + 4 p
+  function real expected_phase(sx_sat sat, longint start);
+    real len = real'(sat.code.size());
+    real chips = chips_at(sat, start);
+    real ahead = len - (chips - len * $floor(chips / len));
+    return ahead * SampleRate / ChipRate / 4.0;
+  endfunction
+endclass
+
+// A detection hands the satellite over to a channel that then tracks it, and
+// a second detection on the same snapshot is refused by admission because
+// the client's quota is spent. The hand-over channel's dumps are compared
+// bit-exactly against the model from the state the search wrote.
+class sx_tb_test_search_handover extends sx_tb_test_search;
+  sx_sat sat;
+  sx_tb_chan tracker;
+  sx_tb_chan refused;
+  bit first_detected;
+  bit second_detected;
+  bit tracker_enabled;
+  bit refused_enabled;
+  real code_error;
+  real freq_error;
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  // Structural page of a disabled channel for the satellite, no NCO words
+  task prepare_channel(int rel, output sx_tb_chan ch);
+    int data_base;
+    ch = new(0, rel, env.chan_abs(0, rel), env.code_words(0));
+    env.chans.push_back(ch);
+    chans.push_back(ch);
+    env.page_write(ch, PageMode, 32'h0, 1'b1);
+    env.page_write(ch, PagePrim, 32'(code_base[0]) | (32'(1022) << 16), 1'b1);
+    env.page_write(ch, PageData, 32'(code_base[0]), 1'b1);
+    env.page_write(ch, PageSec, 32'(code_base[0] + 32), 1'b1);
+    env.page_write(ch, PageDump, 32'd1022, 1'b1);
+    env.page_write(ch, PageTrack, 32'd2 | (32'd1 << 3) | (32'h1 << 8), 1'b1);
+  endtask
+
+  // Reads back what the hand-over wrote and lets the model follow the channel
+  task adopt(sx_tb_chan ch, output bit enabled);
+    bit [31:0] state;
+    bit [7:0] offsets[$] = '{
+        PageInitCode,
+        PageInitFrac,
+        PageInitCarr,
+        PageStart,
+        PageFreqLo,
+        PageFreqHi,
+        PageRate,
+        PageCodeRate
+    };
+    env.bus[0].rd(page_addr(ch.rel, PageState), state);
+    enabled = state[0];
+    if (!enabled) return;
+    foreach (offsets[k]) begin
+      bit [31:0] value;
+      env.bus[0].rd(page_addr(ch.rel, offsets[k]), value);
+      void'(ch.mirror.write_reg(page_word(offsets[k]), value));
+      ch.setup_offset.push_back(offsets[k]);
+      ch.setup_data.push_back(value);
+    end
+    sx_tb_log::check("hand-over admission", env.admission.enable_chan(
+                     ch.abs, ch.mirror.cfg, ch.mirror.ctl) == AdmitAccepted, $sformatf(
+                     "%s enabled by the search, refused by the model", ch.name));
+    ch.gen = env.admission.gen[ch.abs];
+    sx_tb_log::check("hand-over generation", state[5:2] == ch.gen, $sformatf(
+                     "%s STATE 0x%02h, model generation %0d", ch.name, state[7:0], ch.gen));
+    ch.mirror.enabled(ch.gen);
+    ch.enabled = 1'b1;
+    ch.start_block = longint'(ch.mirror.cfg.start_block);
+    ch.enable_block = ch.start_block - 1;
+  endtask
+
+  virtual task run();
+    sx_tb_chan_spec s;
+    sx_tb_search_job job;
+    sx_tb_search_result got[$];
+    bit zero_chip[] = new[1];
+    bit accepted;
+    int slot;
+    int sec_base;
+    longint submit_index;
+    real phase;
+    build();
+    s = spec(1'b0, 1'b0, 1023, 1023, 2, 1370.0, 511.3);
+    s.cn0 = 52.0;
+    sat = env.plan_satellite(s);
+    env.start();
+    env.power_on();
+    check_ids();
+    env.lock_partition(64, 4, 188);
+    env.open_rings();
+    for (int c = 0; c < 2; c++) env.bus[c].wr(AddrIrqEnable, 32'h3FF);
+    env.start_readers();
+    env.load_code(0, sat.code, code_base[0]);
+    zero_chip[0] = 1'b0;
+    env.load_code(0, zero_chip, sec_base);
+    prepare_channel(3, tracker);
+    prepare_channel(4, refused);
+
+    // A window of 64 decimated phases around the satellite, with fine frequency
+    job = new();
+    job.code_base = code_base[0];
+    job.bin_count = 3;
+    job.center_hz = 1250;
+    job.spacing_hz = 250;
+    job.threshold = 16'h0040;
+    job.fine = 1'b1;
+    job.handover = 1'b1;
+    job.chan = tracker.rel;
+    submit_index = env.fe.index_now();
+    phase = expected_phase(sat, submit_index);
+    job.start_phase = int'($floor(phase)) - 32;
+    if (job.start_phase < 0) job.start_phase += 10230;
+    submit_job(0, job, accepted, slot);
+    sx_tb_log::check("job accepted", accepted, "hand-over job refused");
+    wait_results(0, 1, 14);
+    results(0, got);
+    if (got.size() > 0) first_detected = got[0].detected() && !got[0].cancelled();
+    adopt(tracker, tracker_enabled);
+    if (got.size() > 0 && tracker_enabled) check_record(got[0], tracker);
+    sx_tb_log::check("hand-over enabled the channel", tracker_enabled, $sformatf(
+                     "%s not enabled after a detection", tracker.name));
+    if (tracker_enabled) measure_projection();
+    env.check_irq_cause(0, IrqSearchDone, "search done");
+
+    // The same satellite again into a channel the spent quota cannot pay for
+    job.chan = refused.rel;
+    submit_job(0, job, accepted, slot);
+    wait_results(0, 2, 4);
+    results(0, got);
+    if (got.size() > 1) begin
+      second_detected = got[1].detected();
+      sx_tb_log::check("refused hand-over record",
+                       got[1].attempted() && got[1].outcome() == AdmitOverQuota &&
+                       got[1].step() == 14 && !got[1].captured(),
+                       $sformatf(
+                       "attempted %0d outcome %0d step %0d captured %0d",
+                       got[1].attempted(),
+                       got[1].outcome(),
+                       got[1].step(),
+                       got[1].captured()
+                       ));
+    end
+    adopt(refused, refused_enabled);
+    foreach (refused.setup_offset[k]) begin
+      env.bus[0].rd_expect(page_addr(refused.rel, refused.setup_offset[k]), refused.setup_data[k],
+                           "refused channel page restored");
+    end
+    env.bus[0].rd_expect(page_addr(refused.rel, PageInitCode), 32'h0, "INIT_CODE restored");
+    env.bus[0].rd_expect(page_addr(refused.rel, PageStart), 32'h0, "START restored");
+    sx_tb_log::check("hand-over refused", !refused_enabled, $sformatf(
+                     "%s enabled over the quota", refused.name));
+    env.bus[0].rd_expect(AddrCost, 32'd4, "COST after the refused hand-over");
+    run_ms(2.0);
+    env.finish();
+  endtask
+
+  // The record names what the hand-over wrote into the channel
+  function void check_record(sx_tb_search_result r, sx_tb_chan ch);
+    cfg_t cfg = ch.mirror.cfg;
+    ctl_t ctl = ch.mirror.ctl;
+    bit   ok;
+    ok = r.attempted() && r.outcome() == AdmitAccepted && r.step() == 15 && r.captured() &&
+        r.fine_valid() && r.start_block() == cfg.start_block && r.init_chip() == cfg.init_chip &&
+        r.init_frac() == cfg.init_frac && r.carr_word() == ctl.carr_freq &&
+        r.code_rate() == ctl.code_rate && cfg.init_carr == 0 && cfg.init_sec == 0;
+    sx_tb_log::check("hand-over record", ok, $sformatf(
+                     "%s: record start %0d chip %0d frac 0x%08h F 0x%012h C 0x%08h step %0d, page start %0d chip %0d frac 0x%08h F 0x%012h C 0x%08h",
+                     ch.name,
+                     r.start_block(),
+                     r.init_chip(),
+                     r.init_frac(),
+                     r.carr_word(),
+                     r.code_rate(),
+                     r.step(),
+                     cfg.start_block,
+                     cfg.init_chip,
+                     cfg.init_frac,
+                     ctl.carr_freq,
+                     ctl.code_rate
+                     ));
+  endfunction
+
+  // Projected code phase and frequency against the satellite at the start block
+  function void measure_projection();
+    longint code_rate;
+    longint init_chip;
+    longint init_frac;
+    longint init_sec;
+    longint init_carr;
+    longint carr_freq;
+    longint carr_rate;
+    real got_chips;
+    real want_chips;
+    env.nco_for(sat, tracker.start_block, code_rate, init_chip, init_frac, init_sec, init_carr,
+                carr_freq, carr_rate);
+    got_chips = real'(tracker.mirror.cfg.init_chip) + real'(tracker.mirror.cfg.init_frac) /
+        4294967296.0;
+    want_chips = real'(init_chip) + real'(init_frac) / 4294967296.0;
+    code_error = got_chips - want_chips;
+    if (code_error > 511.5) code_error -= 1023.0;
+    if (code_error < -511.5) code_error += 1023.0;
+    freq_error = real'(longint'($signed(tracker.mirror.ctl.carr_freq)) - carr_freq) * SampleRate /
+        281474976710656.0;
+    sx_tb_log::info(
+        $sformatf(
+        "hand-over: code error %0.4f chip, frequency error %0.1f Hz", code_error, freq_error));
+  endfunction
+
+  virtual function bit reached();
+    bit ok = first_detected && tracker_enabled && second_detected && !refused_enabled;
+    sx_tb_log::check("hand-over cases reached", ok, $sformatf(
+                     "detections %0d and %0d, tracker enabled %0d, refused channel enabled %0d",
+                     first_detected,
+                     second_detected,
+                     tracker_enabled,
+                     refused_enabled
+                     ));
+    sx_tb_log::check(
+        "hand-over accuracy",
+        code_error < 0.25 && code_error > -0.25 && freq_error < 100.0 && freq_error > -100.0,
+        $sformatf("code error %0.4f chip, frequency error %0.1f Hz", code_error, freq_error));
+    ok &= code_error < 0.25 && code_error > -0.25 && freq_error < 100.0 && freq_error > -100.0;
+    if (tracker_enabled) ok &= valid_dumps(tracker, 1);
+    return ok;
+  endfunction
+endclass
+
+// A fine-frequency job cancelled while its FFT runs. A first identical job on
+// the same snapshot gives the job's length, and the second is cancelled a
+// little before that length has passed, after its fine pass has ended.
+class sx_tb_test_search_cancel_fft extends sx_tb_test_search;
+  longint calibrated;
+  longint cancel_cycle;
+  longint result_cycle;
+  bit cancel_found;
+  bit cancelled;
+  // The FFT takes about 950 cycles, and the scan, interpolation and record
+  // after it a few hundred, so 700 cycles before the end lies inside it
+  int fft_margin = 700;
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  virtual task run();
+    sx_tb_chan_spec s;
+    sx_sat sat;
+    sx_tb_search_job job;
+    sx_tb_search_result got[$];
+    bit accepted;
+    int slot;
+    longint started;
+    build();
+    s = spec(1'b0, 1'b0, 1023, 1023, 2, -820.0, 207.9);
+    s.cn0 = 52.0;
+    sat = env.plan_satellite(s);
+    boot();
+    env.load_code(0, sat.code, code_base[0]);
+    job = new();
+    job.code_base = code_base[0];
+    job.bin_count = 3;
+    job.center_hz = -750;
+    job.spacing_hz = 250;
+    job.threshold = 16'h0040;
+    job.fine = 1'b1;
+    job.start_phase = int'($floor(expected_phase(sat, env.fe.index_now()))) - 32;
+    if (job.start_phase < 0) job.start_phase += 10230;
+
+    // Capture, then the calibration job alone on the same snapshot
+    submit_job(0, job, accepted, slot);
+    wait_results(0, 1, 14);
+    started = vifs.ctl.core_cycles;
+    submit_job(0, job, accepted, slot);
+    wait_results(0, 2, 3);
+    results(0, got);
+    if (got.size() > 1) calibrated = got[1].landed - started;
+    sx_tb_log::info($sformatf("fine-frequency job on a stored snapshot: %0d cycles", calibrated));
+
+    // The same job, cancelled inside its FFT
+    started = vifs.ctl.core_cycles;
+    submit_job(0, job, accepted, slot);
+    while (vifs.ctl.core_cycles < started + calibrated - fft_margin) @(posedge vifs.ctl.clk);
+    cancel_cycle = vifs.ctl.core_cycles;
+    cancel_job(0, slot, cancel_found);
+    wait_results(0, 3, 2);
+    results(0, got);
+    if (got.size() > 2) begin
+      cancelled = got[2].cancelled() && got[2].detected() && !got[2].fine_valid();
+      result_cycle = got[2].landed;
+      sx_tb_log::check("record of the job cancelled in its FFT", cancelled, $sformatf(
+                       "cancelled %0d detected %0d fine valid %0d",
+                       got[2].cancelled(),
+                       got[2].detected(),
+                       got[2].fine_valid()
+                       ));
+    end
+    sx_tb_log::info($sformatf(
+                    "cancel at cycle %0d, result written at %0d", cancel_cycle, result_cycle));
+    env.check_irq_cause(0, IrqSearchCancelled, "search cancelled");
+
+    // The engine takes the next job as usual
+    submit_job(0, job, accepted, slot);
+    wait_results(0, 4, 3);
+    env.finish();
+  endtask
+
+  virtual function bit reached();
+    sx_tb_search_result got[$];
+    bit ok;
+    results(0, got);
+    ok = calibrated > fft_margin && cancel_found && cancelled;
+    sx_tb_log::check("cancel during the FFT", ok, $sformatf(
+                     "job length %0d, cancel accepted %0d, result cancelled %0d",
+                     calibrated,
+                     cancel_found,
+                     cancelled
+                     ));
+    sx_tb_log::check("cancel within 64 cycles", result_cycle - cancel_cycle < 64 + 200, $sformatf(
+                     "result written %0d cycles after the cancel", result_cycle - cancel_cycle));
+    ok &= result_cycle - cancel_cycle < 64 + 200;
+    ok &= got.size() == 4 && got[1].fine_valid() && got[3].detected() && !got[3].cancelled();
+    return ok;
+  endfunction
+endclass
+
+// Client 1 floods its queue, resubmits after every dispatch, cancels and
+// resubmits, and cycles channel enables, while client 0 keeps one job queued.
+// The clients alternate, so every job captures its own snapshot (8 ms), and a
+// run of 200 jobs would take 1.6 s of simulated time. We run a few jobs, so
+// the share is within one job of the weight, and the error bound shrinks as
+// one job over the number of jobs. With equal weights and equal jobs client
+// 0's expected share of search time is one half. Client 0 then goes idle and
+// queues one job, which must start when the job in service ends.
+class sx_tb_test_search_fairness extends sx_tb_test_search;
+  int jobs_per_client = 2;
+  real victim_share = -1.0;
+  bit idle_ok;
+  int flooder_before_victim = -1;
+  int cycled;
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  function sx_tb_search_job small_job(int client);
+    sx_tb_search_job job = new();
+    job.code_base   = code_base[client];
+    job.start_phase = int'(env.rng.below(10000));
+    return job;
+  endfunction
+
+  virtual task run();
+    sx_tb_chan_spec s;
+    sx_sat sat;
+    sx_tb_search_result got[2][$];
+    bit accepted;
+    bit found;
+    int slot;
+    int last_slot[2];
+    longint idle_submit;
+    build(SigRandom);
+    s = spec(1'b0, 1'b0, 1023, 1023, 2, 0.0, 0.0);
+    s.add_satellite = 1'b0;
+    sat = env.plan_satellite(s);
+    boot();
+    for (int c = 0; c < 2; c++) env.load_code(c, sat.code, code_base[c]);
+    for (int k = 0; k < 2; k++) begin
+      sx_tb_chan ch;
+      env.add_spec(aligned_spec(1'b0, 100.0, 341));
+      env.program_channel(1, k, env.specs[k], env.sats[k], ch, 6);
+      env.enable_channel(ch);
+      chans.push_back(ch);
+    end
+    env.ignore_client[1] = 1'b1;
+
+    // Flooder fills its queue, with a cancel and resubmit, then the victim queues
+    for (int k = 0; k < 8; k++) submit_job(1, small_job(1), accepted, last_slot[1]);
+    cancel_job(1, last_slot[1], found);
+    sx_tb_log::check("cancel of a queued job", found, "JOB_CANCEL of a queued job refused");
+    submit_job(1, small_job(1), accepted, last_slot[1]);
+    submit_job(0, small_job(0), accepted, last_slot[0]);
+
+    fork
+      // Flooder: resubmit after each result, keep the queue full, cycle enables
+      begin
+        int seen = 0;
+        while (got[0].size() < jobs_per_client) begin
+          repeat (3000) @(posedge vifs.ctl.clk);
+          env.poll(1);
+          results(1, got[1]);
+          while (seen < got[1].size()) begin
+            submit_job(1, small_job(1), accepted, slot);
+            seen++;
+          end
+          cycle(chans[cycled%2]);
+          cycled++;
+        end
+      end
+      // Victim: one more job queued behind each result
+      begin
+        int seen = 0;
+        while (got[0].size() < jobs_per_client) begin
+          repeat (3000) @(posedge vifs.ctl.clk);
+          env.poll(0);
+          results(0, got[0]);
+          while (seen < got[0].size()) begin
+            if (seen + 1 < jobs_per_client) submit_job(0, small_job(0), accepted, slot);
+            seen++;
+          end
+        end
+      end
+    join
+    measure_share(got);
+
+    // Victim idle, then one job queued behind the flooder's running job
+    repeat (5000) @(posedge vifs.ctl.clk);
+    idle_submit = vifs.ctl.core_cycles;
+    submit_job(0, small_job(0), accepted, slot);
+    wait_results(0, jobs_per_client + 1, 40);
+    env.poll(1);
+    results(0, got[0]);
+    results(1, got[1]);
+    if (got[0].size() > jobs_per_client) begin
+      longint done = got[0][jobs_per_client].landed;
+      flooder_before_victim = 0;
+      foreach (got[1][k])
+      if (got[1][k].landed > idle_submit && got[1][k].landed < done) flooder_before_victim++;
+    end
+    sx_tb_log::check("idle job starts next", flooder_before_victim == 1, $sformatf(
+                     "%0d flooder jobs ended between the idle submit and the victim's result",
+                     flooder_before_victim
+                     ));
+    idle_ok = flooder_before_victim == 1;
+    for (int k = 0; k < 8; k++) cancel_job(1, k, found);
+    env.finish();
+  endtask
+
+  // Search time per job is the time since the previous result of either client
+  function void measure_share(sx_tb_search_result got[2][$]);
+    longint ends[$];
+    bit owner[$];
+    longint spent[2] = '{0, 0};
+    foreach (got[c])
+    foreach (got[c][k]) begin
+      ends.push_back(got[c][k].landed);
+      owner.push_back(1'(c));
+    end
+    for (int i = 0; i < ends.size(); i++) begin
+      for (int j = i + 1; j < ends.size(); j++) begin
+        if (ends[j] < ends[i]) begin
+          longint t = ends[i];
+          bit o = owner[i];
+          ends[i]  = ends[j];
+          owner[i] = owner[j];
+          ends[j]  = t;
+          owner[j] = o;
+        end
+      end
+    end
+    for (int i = 1; i < ends.size(); i++) spent[owner[i]] += ends[i] - ends[i-1];
+    if (spent[0] + spent[1] > 0) victim_share = real'(spent[0]) / real'(spent[0] + spent[1]);
+    sx_tb_log::info($sformatf(
+                    "search time: client 0 %0d cycles, client 1 %0d cycles, share %0.3f",
+                    spent[0],
+                    spent[1],
+                    victim_share
+                    ));
+  endfunction
+
+  virtual function bit reached();
+    bit ok = victim_share >= 0.45 && victim_share <= 0.55;
+    sx_tb_log::check("victim share", ok, $sformatf(
+                     "client 0 share of search time %0.3f, weight share 0.5", victim_share));
+    return ok && idle_ok;
+  endfunction
+endclass
+
 function automatic sx_tb_test make_sys_test(string name, sx_tb_vifs vifs, longint seed);
   case (name)
     "sys_burst_latency": begin
@@ -597,6 +1270,18 @@ function automatic sx_tb_test make_sys_test(string name, sx_tb_vifs vifs, longin
     end
     "sys_isolation": begin
       sx_tb_test_isolation test = new(vifs, seed, name);
+      return test;
+    end
+    "sys_search_handover": begin
+      sx_tb_test_search_handover test = new(vifs, seed, name);
+      return test;
+    end
+    "sys_search_cancel_fft": begin
+      sx_tb_test_search_cancel_fft test = new(vifs, seed, name);
+      return test;
+    end
+    "sys_search_fairness": begin
+      sx_tb_test_search_fairness test = new(vifs, seed, name);
       return test;
     end
     default: return null;

@@ -19,6 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'snap*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'tick_*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'search_*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'cmd_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'loop_rec_ready'*"
 
 // Package constants also serve the testbenches and the C header check, so
 // some have no user in the RTL.

@@ -1,4 +1,5 @@
 rtl/port/sx_port_pkg.sv
+rtl/port/sx_port_job.sv
 rtl/port/sx_port_regs.sv
 rtl/port/sx_port_rec.sv
 rtl/port/sx_port_axi.sv

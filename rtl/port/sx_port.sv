@@ -78,7 +78,22 @@ module sx_port
 
     input logic          evt_valid_i,
     input ingest_event_t evt_i,
-    input sample_index_t count_i
+    input sample_index_t count_i,
+
+    input  logic    trk_rec_valid_i,
+    output logic    trk_rec_ready_o,
+    input  record_t trk_rec_i,
+    input  logic    srch_rec_valid_i,
+    output logic    srch_rec_ready_o,
+    input  record_t srch_rec_i,
+
+    output logic                                        srch_req_valid_o,
+    input  logic                                        srch_req_ready_i,
+    output srch_req_t                                   srch_req_o,
+    input  logic                                        srch_rsp_valid_i,
+    input  srch_rsp_t                                   srch_rsp_i,
+    input  logic      [NumClients-1:0][SearchSlots-1:0] srch_queued_i,
+    output logic      [NumClients-1:0][    WeightW-1:0] search_weight_o
 );
 
   localparam logic [ChanW:0] MaxChanSplit = 8'(NumChannels);
@@ -153,6 +168,7 @@ module sx_port
   end
 
   assign part_o = part_q.part;
+  assign search_weight_o = part_q.search_weight;
 
   // Register maps
   logic [NumClients-1:0] cmd_req;
@@ -172,6 +188,10 @@ module sx_port
   logic [NumClients-1:0] halted;
   logic [NumClients-1:0][RingPtrW-1:0] drops;
   logic [NumClients-1:0][IrqW-1:0] cause;
+  logic [NumClients-1:0] srch_req;
+  srch_req_t [NumClients-1:0] srch_req_data;
+  logic [NumClients-1:0] srch_grant;
+  logic [NumClients-1:0] srch_route;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     sx_port_regs #(
@@ -223,6 +243,12 @@ module sx_port
         .wrptr_i         (wrptr[c]),
         .halted_i        (halted[c]),
         .drops_i         (drops[c]),
+        .srch_valid_o    (srch_req[c]),
+        .srch_ready_i    (srch_grant[c]),
+        .srch_o          (srch_req_data[c]),
+        .srch_rsp_valid_i(srch_route[c]),
+        .srch_rsp_i      (srch_rsp_i),
+        .srch_queued_i   (srch_queued_i[c]),
         .cause_i         (cause[c]),
         .irq_o           (irq_o[c]),
         .count_i         (count_i)
@@ -247,6 +273,25 @@ module sx_port
       .rsp_valid_i(rsp_valid_i && rsp_i.src == SrcHost),
       .rsp_route_o(rsp_route),
       .owner_o    (cmd_owner)
+  );
+
+  // Search request lane
+  logic srch_owner;
+
+  sx_port_arb #(
+      .Width($bits(srch_req_t))
+  ) u_srch_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (srch_req),
+      .data_i     (srch_req_data),
+      .grant_o    (srch_grant),
+      .valid_o    (srch_req_valid_o),
+      .ready_i    (srch_req_ready_i),
+      .data_o     (srch_req_o),
+      .rsp_valid_i(srch_rsp_valid_i),
+      .rsp_route_o(srch_route),
+      .owner_o    (srch_owner)
   );
 
   // Code memory host port
@@ -292,6 +337,12 @@ module sx_port
       .dump_i      (dump_i),
       .evt_valid_i (evt_valid_i),
       .evt_i       (evt_i),
+      .trk_valid_i (trk_rec_valid_i),
+      .trk_ready_o (trk_rec_ready_o),
+      .trk_i       (trk_rec_i),
+      .srch_valid_i(srch_rec_valid_i),
+      .srch_ready_o(srch_rec_ready_o),
+      .srch_i      (srch_rec_i),
       .accept_i    (accept),
       .head_valid_o(head_valid),
       .head_data_o (head_data),
@@ -342,6 +393,16 @@ module sx_port
   // Interrupt causes
   logic event_gap;
   logic event_restart;
+  logic trk_take;
+  logic srch_take;
+  logic srch_result;
+  logic loss_of_lock;
+
+  assign trk_take = trk_rec_valid_i && trk_rec_ready_o;
+  assign srch_take = srch_rec_valid_i && srch_rec_ready_o;
+  assign srch_result = srch_take && srch_rec_i.data[RecTypeLsb+:4] == RecSearch;
+  assign loss_of_lock = trk_take && trk_rec_i.data[RecTypeLsb+:4] == RecEvent &&
+      trk_rec_i.data[EventKindLsb+:4] == EventLossOfLock;
 
   assign event_gap = evt_valid_i &&
       (evt_i.kind == EvtGap || evt_i.kind == EvtBreak || evt_i.kind == EvtOverrun);
@@ -355,6 +416,11 @@ module sx_port
       cause[c][IrqDrop] = drop[c];
       cause[c][IrqGap] = event_gap;
       cause[c][IrqRestart] = event_restart;
+      cause[c][IrqSearchDone] = srch_result && srch_rec_i.client == c[0] &&
+          !srch_rec_i.data[SearchCancelledBit];
+      cause[c][IrqSearchCancelled] = srch_result && srch_rec_i.client == c[0] &&
+          srch_rec_i.data[SearchCancelledBit];
+      cause[c][IrqLossOfLock] = loss_of_lock && trk_rec_i.client == c[0];
     end
   end
 
@@ -365,6 +431,8 @@ module sx_port
       cmd_valid_o && part_q.part.locked |-> cmd_o.client == ({1'b0, cmd_o.chan} >= part_q.part.chan_split))
   `SX_ASSERT(ResponseFromHostLane, rsp_valid_i |-> rsp_i.src == SrcHost)
   `SX_ASSERT(CmdFromOwner, cmd_valid_o |-> cmd_o.client == cmd_owner)
+  `SX_ASSERT(SearchFromOwner, srch_req_valid_o |-> srch_req_o.client == srch_owner)
+  `SX_ASSERT(SearchOnlyLocked, srch_req_valid_o |-> part_q.part.locked)
   `SX_ASSERT(CodeWordOwned,
              code_req_valid_o |-> code_owner == ({1'b0, code_req_addr_o} >= part_q.part.code_split))
   `SX_ASSERT(DumpChannelOwned,

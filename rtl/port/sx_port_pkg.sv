@@ -49,7 +49,18 @@ package sx_port_pkg;
     RegPartMem1Base  = 12'h0A8,
     RegPartMem1Limit = 12'h0AC,
     RegAllocMemBase  = 12'h0B0,
-    RegAllocMemLimit = 12'h0B4
+    RegAllocMemLimit = 12'h0B4,
+    RegJobCode       = 12'h100,
+    RegJobCodeRate   = 12'h104,
+    RegJobPhase      = 12'h108,
+    RegJobGrid       = 12'h10C,
+    RegJobFreq       = 12'h110,
+    RegJobSpacing    = 12'h114,
+    RegJobThreshold  = 12'h118,
+    RegJobFlags      = 12'h11C,
+    RegJobSubmit     = 12'h120,
+    RegJobCancel     = 12'h124,
+    RegSearchStatus  = 12'h128
   } client_reg_e;
 
   // Channel page fields and the bits that must be zero in each word
@@ -69,6 +80,40 @@ package sx_port_pkg;
   localparam logic [LiteDataW-1:0] TrackReserved = 32'hFFFF_FE00;
   localparam logic [LiteDataW-1:0] FreqHiReserved = 32'hFFFF_0000;
   localparam logic [LiteDataW-1:0] CodeRateReserved = 32'hF800_0000;
+  localparam logic [LiteDataW-1:0] LoopReserved = 32'hF000_0000;
+  localparam logic [LiteDataW-1:0] LoopBwReserved = 32'hC000_0000;
+
+  // Search job staging fields
+  localparam int unsigned JobCodeLenLsb = 16;
+  localparam int unsigned JobCodeBocBit = 31;
+  localparam int unsigned JobGridPhasesLsb = 0;
+  localparam int unsigned JobGridStepLsb = 11;
+  localparam int unsigned JobGridBinsLsb = 19;
+  localparam int unsigned JobGridSumsLsb = 25;
+  localparam int unsigned JobFlagFineBit = 0;
+  localparam int unsigned JobFlagReuseBit = 1;
+  localparam int unsigned JobFlagHandoverBit = 2;
+  localparam int unsigned JobFlagChanLsb = 4;
+  localparam int unsigned MaxBinsM1 = 40;
+  localparam logic [LiteDataW-1:0] JobCodeReserved = 32'h4000_8000;
+  localparam logic [LiteDataW-1:0] JobCodeRateReserved = 32'hF800_0000;
+  localparam logic [LiteDataW-1:0] JobPhaseReserved = 32'hFFFF_0000;
+  localparam logic [LiteDataW-1:0] JobGridReserved = 32'hF000_0000;
+  localparam logic [LiteDataW-1:0] JobSpacingReserved = 32'hFFFF_0000;
+  localparam logic [LiteDataW-1:0] JobThresholdReserved = 32'hFFFF_0000;
+  localparam logic [LiteDataW-1:0] JobFlagsReserved = 32'hFFFF_F808;
+  localparam logic [LiteDataW-1:0] JobCancelReserved = 32'hFFFF_FFF8;
+
+  // SEARCH_STATUS outcome of the last submit or cancel
+  typedef enum logic [1:0] {
+    SearchAccepted  = 2'd0,
+    SearchQueueFull = 2'd1,
+    SearchNoSuchJob = 2'd2,
+    SearchRefused   = 2'd3
+  } search_outcome_e;
+
+  localparam int unsigned StatusSlotLsb = 4;
+  localparam int unsigned StatusQueuedLsb = 8;
 
   // Partition reset values
   localparam logic [ChanW:0] ChanSplitReset = 8'd64;
@@ -104,18 +149,24 @@ package sx_port_pkg;
   localparam int unsigned EventKindLsb = 8;
   localparam int unsigned EventCountLsb = 32;
   localparam int unsigned EventIndexLsb = 64;
+  localparam logic [3:0] EventLossOfLock = 4'd5;
+  localparam int unsigned SearchCancelledBit = 6;
 
   // Interrupt causes, bit positions of IRQ_STATUS and IRQ_ENABLE
-  typedef enum logic [2:0] {
-    IrqRecord  = 3'd0,
-    IrqHalt    = 3'd1,
-    IrqDrop    = 3'd2,
-    IrqGap     = 3'd3,
-    IrqRestart = 3'd4,
-    IrqAdmit   = 3'd5
+  typedef enum logic [3:0] {
+    IrqRecord          = 4'd0,
+    IrqHalt            = 4'd1,
+    IrqDrop            = 4'd2,
+    IrqGap             = 4'd3,
+    IrqRestart         = 4'd4,
+    IrqAdmit           = 4'd5,
+    IrqSearchDone      = 4'd6,
+    IrqSearchCancelled = 4'd7,
+    IrqLossOfLock      = 4'd8,
+    IrqTick            = 4'd9
   } irq_cause_e;
 
-  localparam int unsigned IrqW = 6;
+  localparam int unsigned IrqW = 10;
 
   // Partition, weights and memory windows, written by client 0 until the lock.
   // A window holds 64-byte units from base up to, not including, limit.
@@ -137,7 +188,7 @@ package sx_port_pkg;
   } ring_cfg_t;
 
   // One access of an AXI4-Lite port, from arrival to response
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     LiteIdle,
     LiteDecode,
     LiteExecute,
@@ -145,6 +196,8 @@ package sx_port_pkg;
     LiteCmdWait,
     LiteCode,
     LiteCodeWait,
+    LiteSearch,
+    LiteSearchWait,
     LiteRespond
   } lite_state_e;
 

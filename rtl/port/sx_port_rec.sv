@@ -1,8 +1,9 @@
-// Formats raw dump and event records and queues them per client. A dump and an
-// event each wait in a slot until their client's FIFO takes them, oldest first
-// and the event first when both came in one cycle. A record that meets a full
-// slot, a full FIFO or a ring that does not accept records is dropped and
-// counted, and the next record behind it in the same step carries the gap flag.
+// Intake of the record paths. Raw dumps and ingest events are formatted here,
+// tracking and search records come whole, and each waits in a slot until its
+// client's FIFO takes it, one slot per client and cycle in a fixed order. A
+// record that meets a full FIFO, a ring that does not accept records, or a busy
+// dump or event slot is dropped and counted, and the next record carries the
+// gap flag.
 
 `include "sx_assert.svh"
 
@@ -20,6 +21,13 @@ module sx_port_rec
     input dump_t         dump_i,
     input logic          evt_valid_i,
     input ingest_event_t evt_i,
+
+    input  logic    trk_valid_i,
+    output logic    trk_ready_o,
+    input  record_t trk_i,
+    input  logic    srch_valid_i,
+    output logic    srch_ready_o,
+    input  record_t srch_i,
 
     input logic [NumClients-1:0] accept_i,
 
@@ -52,11 +60,10 @@ module sx_port_rec
     return record;
   endfunction
 
-  function automatic logic [RecordW-1:0] event_record(ingest_event_t event_in, logic gap);
+  function automatic logic [RecordW-1:0] event_record(ingest_event_t event_in);
     logic [RecordW-1:0] record;
     record = '0;
     record[RecTypeLsb+:4] = RecEvent;
-    record[RecGapBit] = gap;
     record[EventKindLsb+:4] = event_in.kind;
     if (event_in.kind == EvtGap || event_in.kind == EvtBreak) begin
       record[EventCountLsb+:32] = event_in.count;
@@ -68,66 +75,113 @@ module sx_port_rec
   // Slots
   logic dump_in;
   logic event_in;
-  logic [NumClients-1:0] dump_pending_q, dump_pending_d;
-  logic [RecordW-1:0] dump_record_q;
+  logic dump_pending_q;
+  logic dump_client_q;
   logic dump_gap_q;
-  logic [NumClients-1:0] event_pending_q, event_pending_d;
-  ingest_event_t [NumClients-1:0] event_q;
+  logic [RecordW-1:0] dump_record_q;
+  logic [NumClients-1:0] event_pending_q;
   logic [NumClients-1:0] event_gap_q;
+  ingest_event_t [NumClients-1:0] event_q;
+  logic trk_pending_q;
+  logic trk_gap_q;
+  record_t trk_q;
+  logic srch_pending_q;
+  logic srch_gap_q;
+  record_t srch_q;
   logic [NumClients-1:0] dump_older_q, dump_older_d;
   logic [NumClients-1:0] load_gap_q, load_gap_d;
   logic [NumClients-1:0] push_gap_q, push_gap_d;
 
-  // Leaving the slots
-  logic [NumClients-1:0] leave_dump;
+  assign dump_in  = dump_valid_i && dump_i.rec_raw;
+  assign event_in = evt_valid_i && evt_i.kind != EvtNone;
+
+  // One slot leaves per client and cycle. An event and a dump leave in arrival
+  // order, and tracking and search records follow them.
+  logic [NumClients-1:0] dump_mine;
   logic [NumClients-1:0] leave_event;
+  logic [NumClients-1:0] leave_dump;
+  logic [NumClients-1:0] leave_trk;
+  logic [NumClients-1:0] leave_srch;
+  logic [NumClients-1:0] leave;
   logic [NumClients-1:0] fifo_ready;
   logic [NumClients-1:0] fifo_write;
   logic [NumClients-1:0][RecordW-1:0] fifo_data;
   logic [NumClients-1:0] push_drop;
-
-  // Arrivals
-  logic dump_free;
-  logic [NumClients-1:0] event_load;
-  logic [NumClients-1:0] event_drop;
-  logic [NumClients-1:0] dump_load;
-  logic [NumClients-1:0] dump_drop;
-  logic [NumClients-1:0] gap_for_event;
-  logic [NumClients-1:0] gap_for_dump;
-
-  assign dump_in  = dump_valid_i && dump_i.rec_raw;
-  assign event_in = evt_valid_i && evt_i.kind != EvtNone;
+  logic [NumClients-1:0] slot_gap;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      leave_dump[c]  = dump_pending_q[c] && (!event_pending_q[c] || dump_older_q[c]);
+      dump_mine[c] = dump_pending_q && dump_client_q == c[0];
+      leave_dump[c] = dump_mine[c] && (!event_pending_q[c] || dump_older_q[c]);
       leave_event[c] = event_pending_q[c] && !leave_dump[c];
-      fifo_write[c]  = (leave_dump[c] || leave_event[c]) && accept_i[c] && fifo_ready[c];
-      push_drop[c]   = (leave_dump[c] || leave_event[c]) && !fifo_write[c];
-      if (leave_dump[c]) begin
-        fifo_data[c] = dump_record_q;
-        fifo_data[c][RecGapBit] = dump_gap_q || push_gap_q[c];
-      end else begin
-        fifo_data[c] = event_record(event_q[c], event_gap_q[c] || push_gap_q[c]);
-      end
+      leave_trk[c] = !event_pending_q[c] && !dump_mine[c] && trk_pending_q && trk_q.client == c[0];
+      leave_srch[c] = !event_pending_q[c] && !dump_mine[c] && !leave_trk[c] && srch_pending_q &&
+          srch_q.client == c[0];
+      leave[c] = leave_event[c] || leave_dump[c] || leave_trk[c] || leave_srch[c];
+      fifo_write[c] = leave[c] && accept_i[c] && fifo_ready[c];
+      push_drop[c] = leave[c] && !fifo_write[c];
       push_gap_d[c] = push_drop[c] || (push_gap_q[c] && !fifo_write[c]);
+
+      if (leave_event[c]) begin
+        fifo_data[c] = event_record(event_q[c]);
+        slot_gap[c]  = event_gap_q[c];
+      end else if (leave_dump[c]) begin
+        fifo_data[c] = dump_record_q;
+        slot_gap[c]  = dump_gap_q;
+      end else if (leave_trk[c]) begin
+        fifo_data[c] = trk_q.data;
+        slot_gap[c]  = trk_gap_q;
+      end else begin
+        fifo_data[c] = srch_q.data;
+        slot_gap[c]  = srch_gap_q;
+      end
+      fifo_data[c][RecGapBit] = slot_gap[c] || push_gap_q[c];
     end
   end
 
-  // One dump slot serves both clients. The engine sends dumps at least 32 cycles
-  // apart, so the slot is free when a dump arrives, and a dump that finds it
-  // taken is dropped and counted.
-  assign dump_free = !(|dump_pending_q) || |(dump_pending_q & leave_dump);
+  // Inputs open one cycle after reset, so nothing is taken while in reset
+  logic open_q;
 
-  // Event before dump within a cycle, each taking the gap left by earlier drops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  assign trk_ready_o  = open_q && !trk_pending_q;
+  assign srch_ready_o = open_q && !srch_pending_q;
+
+  // Arrivals. The engine sends dumps at least 32 cycles apart, so the dump slot
+  // is free when a dump arrives, and a dump that finds it taken is dropped.
+  logic dump_free;
+  logic dump_load;
+  logic trk_take;
+  logic srch_take;
+  logic [NumClients-1:0] event_load;
+  logic [NumClients-1:0] event_drop;
+  logic [NumClients-1:0] dump_drop;
+  logic [NumClients-1:0] gap_for_event;
+  logic gap_for_dump;
+  logic gap_for_trk;
+  logic gap_for_srch;
+
+  assign dump_free = !dump_pending_q || (|leave_dump);
+  assign dump_load = dump_in && dump_free;
+  assign trk_take  = trk_valid_i && trk_ready_o;
+  assign srch_take = srch_valid_i && srch_ready_o;
+
+  // A drop hands its gap to the next record of the client that arrives
   always_comb begin
     load_gap_d = load_gap_q;
     event_load = '0;
     event_drop = '0;
-    dump_load = '0;
     dump_drop = '0;
     gap_for_event = '0;
-    gap_for_dump = '0;
+    gap_for_dump = 1'b0;
+    gap_for_trk = 1'b0;
+    gap_for_srch = 1'b0;
     for (int c = 0; c < NumClients; c++) begin
       if (event_in) begin
         if (!event_pending_q[c] || leave_event[c]) begin
@@ -141,24 +195,29 @@ module sx_port_rec
       end
       if (dump_in && dump_i.client == c[0]) begin
         if (dump_free) begin
-          dump_load[c] = 1'b1;
-          gap_for_dump[c] = load_gap_d[c];
+          gap_for_dump  = load_gap_d[c];
           load_gap_d[c] = 1'b0;
         end else begin
           dump_drop[c]  = 1'b1;
           load_gap_d[c] = 1'b1;
         end
       end
+      if (trk_take && trk_i.client == c[0]) begin
+        gap_for_trk   = load_gap_d[c];
+        load_gap_d[c] = 1'b0;
+      end
+      if (srch_take && srch_i.client == c[0]) begin
+        gap_for_srch  = load_gap_d[c];
+        load_gap_d[c] = 1'b0;
+      end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      dump_pending_d[c]  = dump_load[c] || (dump_pending_q[c] && !leave_dump[c]);
-      event_pending_d[c] = event_load[c] || (event_pending_q[c] && !leave_event[c]);
-      if (dump_load[c]) begin
+      if (dump_load && dump_i.client == c[0]) begin
         dump_older_d[c] = 1'b0;
-      end else if (event_load[c] && dump_pending_q[c] && !leave_dump[c]) begin
+      end else if (event_load[c] && dump_mine[c] && !leave_dump[c]) begin
         dump_older_d[c] = 1'b1;
       end else begin
         dump_older_d[c] = dump_older_q[c];
@@ -168,33 +227,59 @@ module sx_port_rec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dump_pending_q <= '0;
+      dump_pending_q <= 1'b0;
+      dump_client_q <= 1'b0;
+      dump_gap_q <= 1'b0;
       event_pending_q <= '0;
+      event_gap_q <= '0;
+      trk_pending_q <= 1'b0;
+      trk_gap_q <= 1'b0;
+      srch_pending_q <= 1'b0;
+      srch_gap_q <= 1'b0;
       dump_older_q <= '0;
       load_gap_q <= '0;
       push_gap_q <= '0;
-      dump_gap_q <= 1'b0;
-      event_gap_q <= '0;
     end else begin
-      dump_pending_q <= dump_pending_d;
-      event_pending_q <= event_pending_d;
       dump_older_q <= dump_older_d;
-      load_gap_q <= load_gap_d;
-      push_gap_q <= push_gap_d;
-      if (|dump_load) begin
-        dump_gap_q <= |(gap_for_dump & dump_load);
+      load_gap_q   <= load_gap_d;
+      push_gap_q   <= push_gap_d;
+
+      if (dump_load) begin
+        dump_pending_q <= 1'b1;
+        dump_client_q <= dump_i.client;
+        dump_gap_q <= gap_for_dump;
+      end else if (|leave_dump) begin
+        dump_pending_q <= 1'b0;
       end
+
       for (int c = 0; c < NumClients; c++) begin
         if (event_load[c]) begin
+          event_pending_q[c] <= 1'b1;
           event_gap_q[c] <= gap_for_event[c];
+        end else if (leave_event[c]) begin
+          event_pending_q[c] <= 1'b0;
         end
+      end
+
+      if (trk_take) begin
+        trk_pending_q <= 1'b1;
+        trk_gap_q <= gap_for_trk;
+      end else if (|leave_trk) begin
+        trk_pending_q <= 1'b0;
+      end
+
+      if (srch_take) begin
+        srch_pending_q <= 1'b1;
+        srch_gap_q <= gap_for_srch;
+      end else if (|leave_srch) begin
+        srch_pending_q <= 1'b0;
       end
     end
   end
 
   // Slot payloads need no reset, their pending flags guard them
   always_ff @(posedge clk_i) begin
-    if (|dump_load) begin
+    if (dump_load) begin
       dump_record_q <= dump_record(dump_i, chan_split_i);
     end
     for (int c = 0; c < NumClients; c++) begin
@@ -202,7 +287,14 @@ module sx_port_rec
         event_q[c] <= evt_i;
       end
     end
+    if (trk_take) begin
+      trk_q <= trk_i;
+    end
+    if (srch_take) begin
+      srch_q <= srch_i;
+    end
   end
+
 
   // Record FIFOs
   for (genvar c = 0; c < NumClients; c++) begin : g_fifo
@@ -271,8 +363,12 @@ module sx_port_rec
   `SX_ASSERT(DumpTapsOutsideZero, dump_valid_i |-> (dump_i.corr[NumTaps-1:0] & unreported_taps(
                                   dump_i.taps_n)) == '0)
   `SX_ASSERT(PopOnlyWhenValid, (head_pop_i & ~head_valid_o) == '0)
-  `SX_ASSERT(SlotsLeaveOneAtATime, (leave_dump & leave_event) == '0)
-  `SX_ASSERT(DumpSlotOneClient, $countones(dump_pending_q) <= 1)
+  `SX_ASSERT(OneSlotLeavesPerClient,
+             (leave_event & leave_dump) == '0 && (leave_trk & leave_srch) == '0)
+  `SX_ASSERT(TrackingHeld, trk_valid_i && !trk_ready_o |=> trk_valid_i && $stable(trk_i))
+  `SX_ASSERT(SearchHeld, srch_valid_i && !srch_ready_o |=> srch_valid_i && $stable(srch_i))
+  `SX_ASSERT(TrackingGapClear, trk_valid_i |-> !trk_i.data[RecGapBit])
+  `SX_ASSERT(SearchGapClear, srch_valid_i |-> !srch_i.data[RecGapBit])
   `SX_ASSERT_KNOWN(EventKindKnown, evt_valid_i ? evt_i.kind : EvtNone)
 
 endmodule

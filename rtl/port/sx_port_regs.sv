@@ -64,6 +64,13 @@ module sx_port_regs
     input  logic                     halted_i,
     input  logic      [RingPtrW-1:0] drops_i,
 
+    output logic                        srch_valid_o,
+    input  logic                        srch_ready_i,
+    output srch_req_t                   srch_o,
+    input  logic                        srch_rsp_valid_i,
+    input  srch_rsp_t                   srch_rsp_i,
+    input  logic      [SearchSlots-1:0] srch_queued_i,
+
     input  logic [IrqW-1:0] cause_i,
     output logic            irq_o,
 
@@ -258,6 +265,14 @@ module sx_port_regs
             wdata_q[TrackKLsb+:TrackKW] >= TrackKW'(MinCoherent) &&
             wdata_q[TrackKLsb+:TrackKW] <= TrackKW'(MaxCoherent);
       end
+      RegLoop: begin
+        page_live_cfg = 1'b1;
+        fields_ok = (wdata_q & LoopReserved) == '0;
+      end
+      RegLoopBw: begin
+        page_live_cfg = 1'b1;
+        fields_ok = (wdata_q & LoopBwReserved) == '0;
+      end
       RegFreqHi: begin
         fields_ok = (wdata_q & FreqHiReserved) == '0;
       end
@@ -326,6 +341,10 @@ module sx_port_regs
 
   // Execute
   logic [ClientRegW-1:0] offset;
+  logic job_fields_ok;
+  logic [LiteDataW-1:0] job_rdata;
+  logic job_ok;
+  srch_job_t job;
   logic [LiteDataW-1:0] enabled_word;
   logic busy_structural;
   logic code_fits;
@@ -363,6 +382,10 @@ module sx_port_regs
   logic write_threshold;
   logic write_partition;
   logic read_time_lo;
+  logic write_job;
+  logic exec_search;
+  srch_op_e search_op;
+  logic search_refused;
 
   always_comb begin
     exec_error = 1'b0;
@@ -381,6 +404,10 @@ module sx_port_regs
     write_threshold = 1'b0;
     write_partition = 1'b0;
     read_time_lo = 1'b0;
+    write_job = 1'b0;
+    exec_search = 1'b0;
+    search_op = SrchSubmit;
+    search_refused = 1'b0;
 
     if (!aligned_q || (is_write_q && !strobe_ok_q)) begin
       exec_error = 1'b1;
@@ -420,6 +447,22 @@ module sx_port_regs
           RegIrqStatus: write_irq_status = 1'b1;
           RegIrqEnable: write_irq_enable = 1'b1;
           RegIrqThreshold: write_threshold = 1'b1;
+          RegJobCode, RegJobCodeRate, RegJobPhase, RegJobGrid, RegJobFreq, RegJobSpacing,
+              RegJobThreshold, RegJobFlags: begin
+            exec_error = !job_fields_ok;
+            write_job  = !exec_error;
+          end
+          RegJobSubmit: begin
+            exec_error = !locked || !job_ok;
+            exec_search = !exec_error;
+            search_refused = exec_error;
+          end
+          RegJobCancel: begin
+            exec_error = !locked || (wdata_q & JobCancelReserved) != '0;
+            exec_search = !exec_error;
+            search_op = SrchCancel;
+            search_refused = exec_error;
+          end
           default: exec_error = 1'b1;
         endcase
       end else begin
@@ -461,6 +504,10 @@ module sx_port_regs
           end
           RegTimeHi: exec_rdata = LiteDataW'(time_hi_q);
           RegBlock: exec_rdata = count_i[SampleCountW-1-:BlockW];
+          RegJobCode, RegJobCodeRate, RegJobPhase, RegJobGrid, RegJobFreq, RegJobSpacing,
+              RegJobThreshold, RegJobFlags, RegSearchStatus:
+          exec_rdata = job_rdata;
+          RegJobSubmit, RegJobCancel: exec_rdata = '0;
           default: exec_error = 1'b1;
         endcase
       end
@@ -490,6 +537,7 @@ module sx_port_regs
   logic [1:0] resp_q;
   logic [LiteDataW-1:0] rdata_q;
   cmd_t cmd_q;
+  srch_req_t srch_q;
   logic code_we_q;
   logic [CodeAddrW-1:0] code_addr_q;
 
@@ -507,6 +555,8 @@ module sx_port_regs
       LiteExecute: begin
         if (exec_cmd) begin
           state_d = LiteCmd;
+        end else if (exec_search) begin
+          state_d = LiteSearch;
         end else if (exec_code) begin
           state_d = LiteCode;
         end else begin
@@ -520,6 +570,16 @@ module sx_port_regs
       end
       LiteCmdWait: begin
         if (rsp_valid_i) begin
+          state_d = LiteRespond;
+        end
+      end
+      LiteSearch: begin
+        if (srch_ready_i) begin
+          state_d = LiteSearchWait;
+        end
+      end
+      LiteSearchWait: begin
+        if (srch_rsp_valid_i) begin
           state_d = LiteRespond;
         end
       end
@@ -621,6 +681,7 @@ module sx_port_regs
       resp_q <= RespOkay;
       rdata_q <= '0;
       cmd_q <= '0;
+      srch_q <= '0;
       code_we_q <= 1'b0;
       code_addr_q <= '0;
       admit_status_q <= '0;
@@ -637,6 +698,15 @@ module sx_port_regs
         cmd_q.data <= is_write_q && exec_op != OpEnable && exec_op != OpDisable ? wdata_q : '0;
         code_we_q <= is_write_q;
         code_addr_q <= global_word_q;
+        srch_q.client <= Client;
+        srch_q.op <= search_op;
+        srch_q.slot <= search_op == SrchCancel ? wdata_q[SearchSlotW-1:0] : '0;
+        srch_q.job <= search_op == SrchSubmit ? job : '0;
+      end
+
+      if (state_q == LiteSearchWait && srch_rsp_valid_i) begin
+        resp_q  <= srch_rsp_i.status == JobAccepted ? RespOkay : RespSlvErr;
+        rdata_q <= '0;
       end
 
       if (state_q == LiteCmdWait && rsp_valid_i) begin
@@ -652,6 +722,44 @@ module sx_port_regs
       end
     end
   end
+
+  // Search job staging and outcome
+  logic search_answered;
+  search_outcome_e search_outcome;
+
+  assign search_answered = state_q == LiteSearchWait && srch_rsp_valid_i;
+
+  always_comb begin
+    search_outcome = SearchRefused;
+    if (search_answered) begin
+      case (srch_rsp_i.status)
+        JobAccepted: search_outcome = SearchAccepted;
+        JobQueueFull: search_outcome = SearchQueueFull;
+        default: search_outcome = SearchNoSuchJob;
+      endcase
+    end
+  end
+
+  sx_port_job u_job (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .owned_chan_i(owned_chan_q),
+      .chan_offset_i(chan_offset_q),
+      .owned_code_i(owned_code_q),
+      .code_offset_i(code_offset_q),
+      .offset_i(offset),
+      .wdata_i(wdata_q),
+      .write_i(state_q == LiteExecute && write_job),
+      .fields_ok_o(job_fields_ok),
+      .rdata_o(job_rdata),
+      .job_ok_o(job_ok),
+      .job_o(job),
+      .outcome_valid_i(search_answered || (state_q == LiteExecute && search_refused)),
+      .outcome_i(search_outcome),
+      .slot_valid_i(search_answered && srch_q.op == SrchSubmit && srch_rsp_i.status == JobAccepted),
+      .slot_i(srch_rsp_i.slot),
+      .queued_i(srch_queued_i)
+  );
 
   // Client register writes
   logic admit_refused;
@@ -726,6 +834,9 @@ module sx_port_regs
   assign cmd_valid_o = state_q == LiteCmd;
   assign cmd_o = cmd_q;
 
+  assign srch_valid_o = state_q == LiteSearch;
+  assign srch_o = srch_q;
+
   assign code_valid_o = state_q == LiteCode;
   assign code_we_o = code_we_q;
   assign code_addr_o = code_addr_q;
@@ -754,6 +865,8 @@ module sx_port_regs
   `SX_ASSERT(CodeHeld, code_valid_o && !code_ready_i |=> code_valid_o && $stable(code_addr_o)
                        && $stable(code_we_o))
   `SX_ASSERT(ResponseOnlyWhenWaiting, rsp_valid_i |-> state_q == LiteCmdWait)
+  `SX_ASSERT(SearchHeld, srch_valid_o && !srch_ready_i |=> srch_valid_o && $stable(srch_o))
+  `SX_ASSERT(SearchResponseOnlyWhenWaiting, srch_rsp_valid_i |-> state_q == LiteSearchWait)
   `SX_ASSERT(CodeResponseOnlyWhenWaiting, code_rsp_valid_i |-> state_q == LiteCodeWait)
   `SX_ASSERT(LockNeverClears, locked |=> locked)
   `SX_ASSERT(

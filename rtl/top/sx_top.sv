@@ -242,6 +242,13 @@ module sx_top
       .search_rsp_rdata_o(search_rsp_rdata)
   );
 
+  // Record inputs and search lane of the ports, idle until the loop and search engines join
+  logic                                                 loop_rec_ready;
+  logic                                                 search_rec_ready;
+  logic                                                 search_job_valid;
+  srch_req_t                                            search_job;
+  logic      [NumClients-1:0][sx_port_pkg::WeightW-1:0] search_weight;
+
   // Client ports and record manager
   sx_port u_port (
       .clk_i           (clk_i),
@@ -306,7 +313,20 @@ module sx_top
       .dump_i          (dump),
       .evt_valid_i     (evt_valid),
       .evt_i           (evt),
-      .count_i         (sample_count)
+      .count_i         (sample_count),
+      .trk_rec_valid_i (1'b0),
+      .trk_rec_ready_o (loop_rec_ready),
+      .trk_rec_i       ('0),
+      .srch_rec_valid_i(1'b0),
+      .srch_rec_ready_o(search_rec_ready),
+      .srch_rec_i      ('0),
+      .srch_req_valid_o(search_job_valid),
+      .srch_req_ready_i(1'b0),
+      .srch_req_o      (search_job),
+      .srch_rsp_valid_i(1'b0),
+      .srch_rsp_i      ('0),
+      .srch_queued_i   ('0),
+      .search_weight_o (search_weight)
   );
 
   // Idle lanes and the search replica port stay quiet

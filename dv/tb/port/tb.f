@@ -3,6 +3,7 @@
 rtl/common/sx_pkg.sv
 rtl/common/sx_fifo.sv
 rtl/port/sx_port_pkg.sv
+rtl/port/sx_port_job.sv
 rtl/port/sx_port_regs.sv
 rtl/port/sx_port_rec.sv
 rtl/port/sx_port_axi.sv

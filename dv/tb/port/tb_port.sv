@@ -118,6 +118,20 @@ module tb_port;
   ingest_event_t evt = '0;
   logic [39:0] count = '0;
 
+  logic trk_rec_valid = 1'b0;
+  logic trk_rec_ready;
+  record_t trk_rec = '0;
+  logic srch_rec_valid = 1'b0;
+  logic srch_rec_ready;
+  record_t srch_rec = '0;
+  logic srch_req_valid;
+  logic srch_req_ready = 1'b0;
+  srch_req_t srch_req;
+  logic srch_rsp_valid = 1'b0;
+  srch_rsp_t srch_rsp = '0;
+  logic [1:0][7:0] srch_queued = '0;
+  logic [1:0][7:0] search_weight;
+
   sx_port dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -181,7 +195,20 @@ module tb_port;
       .dump_i          (dump),
       .evt_valid_i     (evt_valid),
       .evt_i           (evt),
-      .count_i         (count)
+      .count_i         (count),
+      .trk_rec_valid_i (trk_rec_valid),
+      .trk_rec_ready_o (trk_rec_ready),
+      .trk_rec_i       (trk_rec),
+      .srch_rec_valid_i(srch_rec_valid),
+      .srch_rec_ready_o(srch_rec_ready),
+      .srch_rec_i      (srch_rec),
+      .srch_req_valid_o(srch_req_valid),
+      .srch_req_ready_i(srch_req_ready),
+      .srch_req_o      (srch_req),
+      .srch_rsp_valid_i(srch_rsp_valid),
+      .srch_rsp_i      (srch_rsp),
+      .srch_queued_i   (srch_queued),
+      .search_weight_o (search_weight)
   );
 
   // Time base
@@ -193,7 +220,8 @@ module tb_port;
   always @(negedge clk) begin
     if (!rst_n) begin
       if (s_awready != 0 || s_wready != 0 || s_arready != 0 || s_bvalid != 0 || s_rvalid != 0 ||
-          m_awvalid || m_wvalid || m_bready || cmd_valid || code_req_valid) begin
+          m_awvalid || m_wvalid || m_bready || cmd_valid || code_req_valid || srch_req_valid ||
+          trk_rec_ready || srch_rec_ready) begin
         fail("a ready or valid output is high during reset");
       end else begin
         pass("reset_quiet");
@@ -694,6 +722,9 @@ module tb_port;
       end
       evt_valid  = 1'b0;
       dump_valid = 1'b0;
+      if ($urandom_range(0, 999) < inject_permille) begin
+        inject_record(client);
+      end
       if ($urandom_range(0, 999) < event_percent) begin
         evt = random_event();
         evt_valid = 1'b1;
@@ -738,6 +769,8 @@ module tb_port;
     end
     gap_owed[c] = 1'b0;
   endtask
+
+  `include "tb_port_search.svh"
 
   // Software reading a ring
   bit consumer_stop = 1'b0;
@@ -952,7 +985,7 @@ module tb_port;
     check_reg(c, OffRingCtrl, 0, "RING_CTRL halted clear and enable off");
     value = $urandom;
     write_reg(c, OffIrqEnable, value, Okay, "IRQ_ENABLE");
-    check_reg(c, OffIrqEnable, value & 32'h3F, "IRQ_ENABLE");
+    check_reg(c, OffIrqEnable, value & 32'h3FF, "IRQ_ENABLE");
     value = $urandom;
     write_reg(c, OffIrqThreshold, value, Okay, "IRQ_THRESHOLD");
     check_reg(c, OffIrqThreshold, value & 32'hFFFF, "IRQ_THRESHOLD");
@@ -1129,6 +1162,8 @@ module tb_port;
           8'hC0,
           8'h24,
           8'h44,
+          8'h48,
+          8'h4C,
           8'hFC
       };
       case ($urandom_range(
@@ -1344,7 +1379,7 @@ module tb_port;
 
   task automatic command_phase(int unsigned per_client);
     for (int c = 0; c < 2; c++) begin
-      write_reg(c, OffIrqStatus, 32'h3F, Okay, "IRQ_STATUS clear");
+      write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
       admit_refused[c] = 1'b0;
     end
     fork
@@ -1482,7 +1517,8 @@ module tb_port;
   task automatic threshold_phase(int c);
     logic [31:0] status;
     logic [31:0] wrptr;
-    write_reg(c, OffIrqStatus, 32'h3F, Okay, "IRQ_STATUS clear");
+    write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
+    clear_engine_causes(c);
     write_reg(c, OffIrqThreshold, 4, Okay, "IRQ_THRESHOLD");
     write_reg(c, OffIrqEnable, 32'h1, Okay, "IRQ_ENABLE record");
     write_reg(c, OffRingCtrl, 32'h1, Okay, "ring enable");
@@ -1523,6 +1559,7 @@ module tb_port;
       expect_equal("gap cause", 64'(status[CauseGap]), 64'(event_gap_seen));
       expect_equal("restart cause", 64'(status[CauseRestart]), 64'(event_restart_seen));
       expect_equal("halt cause kept", 64'(status[CauseHalt]), 64'(halts_seen[c] != 0));
+      check_engine_causes(c, status);
     end
   endtask
 
@@ -1532,6 +1569,7 @@ module tb_port;
     end
 
     // Records of a disabled ring are dropped and counted
+    inject_permille = 8;
     fork
       produce(300, 20, 5, -1);
     join
@@ -1542,7 +1580,8 @@ module tb_port;
       skipped[c] += expected_record[c].size();
       gap_owed[c] = expected_record[c].size() != 0;
       expected_record[c].delete();
-      write_reg(c, OffIrqStatus, 32'h3F, Okay, "IRQ_STATUS clear");
+      write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
+      clear_engine_causes(c);
       read_reg(c, OffRingDrops, drops_base[c]);
     end
     event_gap_seen = 1'b0;
@@ -1569,6 +1608,7 @@ module tb_port;
       end
     join
     consumer_toggle[0] = 1'b0;
+    inject_permille = 0;
     for (int c = 0; c < 2; c++) begin
       if (okay_bursts[c] <= (1 << ring_size[c])) begin
         fail($sformatf("client %0d: ring never wrapped", c));
@@ -1633,12 +1673,20 @@ module tb_port;
       consume(1);
       begin
         running++;
+        inject_permille = 5;
         produce(3000, 300, 5, -1);
         running--;
       end
+
       begin
         running++;
-        random_host_accesses(0, 1000);
+        for (int n = 0; n < 1000 && !abort; n++) begin
+          if ($urandom_range(0, 3) == 0) begin
+            search_phase(0, 1);
+          end else begin
+            random_host_accesses(0, 1);
+          end
+        end
         running--;
       end
       begin
@@ -1667,7 +1715,12 @@ module tb_port;
     ar_done = '0;
     dump_valid = 1'b0;
     evt_valid = 1'b0;
+    trk_rec_valid = 1'b0;
+    srch_rec_valid = 1'b0;
+    inject_permille = 0;
+    clear_search_state();
     for (int c = 0; c < 2; c++) begin
+      clear_engine_causes(c);
       expected_cmd[c].delete();
       given_rsp[c].delete();
       expected_code[c].delete();
@@ -1741,7 +1794,16 @@ module tb_port;
         check_access_types(0);
         check_access_types(1);
       join
+      fork
+        search_before_lock(0);
+        search_before_lock(1);
+      join
       partition_and_lock(split, code_split, quota0, quota1, search_w, bus_w);
+      expect_equal("search weights", 64'(search_weight), 64'(search_w));
+      fork
+        search_phase(0, 150);
+        search_phase(1, 150);
+      join
       for (int k = 0; k < 4; k++) begin
         enabled[32*k+:32]  = $urandom & $urandom & $urandom;
         draining[32*k+:32] = $urandom & $urandom & $urandom & $urandom & ~enabled[32*k+:32];
@@ -1792,7 +1854,16 @@ module tb_port;
           "ring window: random",
           "lock with windows sharing one record",
           "lock with an inverted window",
-          "client 1 window write after lock"
+          "client 1 window write after lock",
+          "search request",
+          "search_phase",
+          "refused submit",
+          "submit response",
+          "cancel response",
+          "SEARCH_STATUS",
+          "job staging read back",
+          "record input ready",
+          "search weights"
       };
       foreach (required[k]) begin
         automatic bit found = 1'b0;

@@ -114,8 +114,8 @@ endfunction
 // Channel page words: known, structural, bits that must be zero
 function automatic bit page_known(logic [7:0] offset);
   case (offset)
-    8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h14, 8'h18, 8'h1C, 8'h20, 8'h40, 8'h80, 8'h84, 8'h88,
-        8'h8C, 8'h90, 8'hC0:
+    8'h00, 8'h04, 8'h08, 8'h0C, 8'h10, 8'h14, 8'h18, 8'h1C, 8'h20, 8'h40, 8'h44, 8'h48, 8'h80,
+        8'h84, 8'h88, 8'h8C, 8'h90, 8'hC0:
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -130,6 +130,8 @@ function automatic logic [31:0] page_reserved(logic [7:0] offset);
     8'h10:   return 32'hFFFF_C000;
     8'h14:   return 32'hF000_C000;
     8'h40:   return 32'hFFFF_FE00;
+    8'h44:   return 32'hF000_0000;
+    8'h48:   return 32'hC000_0000;
     8'h84:   return 32'hFFFF_0000;
     8'h8C:   return 32'hF800_0000;
     default: return 32'h0;
@@ -257,4 +259,83 @@ function automatic logic [511:0] event_record(ingest_event_t event_in);
   end
   record[103:64] = event_in.index;
   return record;
+endfunction
+
+// Search job registers
+localparam logic [19:0] OffJobCode = 20'h100;
+localparam logic [19:0] OffJobCodeRate = 20'h104;
+localparam logic [19:0] OffJobPhase = 20'h108;
+localparam logic [19:0] OffJobGrid = 20'h10C;
+localparam logic [19:0] OffJobFreq = 20'h110;
+localparam logic [19:0] OffJobSpacing = 20'h114;
+localparam logic [19:0] OffJobThreshold = 20'h118;
+localparam logic [19:0] OffJobFlags = 20'h11C;
+localparam logic [19:0] OffJobSubmit = 20'h120;
+localparam logic [19:0] OffJobCancel = 20'h124;
+localparam logic [19:0] OffSearchStatus = 20'h128;
+
+localparam int unsigned CauseSearchDone = 6;
+localparam int unsigned CauseSearchCancelled = 7;
+localparam int unsigned CauseLossOfLock = 8;
+
+localparam int unsigned StatusAccepted = 0;
+localparam int unsigned StatusQueueFull = 1;
+localparam int unsigned StatusNoSuchJob = 2;
+localparam int unsigned StatusRefused = 3;
+
+// Staging words in register order, JOB_CODE first
+typedef logic [31:0] job_words_t[8];
+
+function automatic logic [31:0] job_reserved(int index);
+  case (index)
+    0: return 32'h4000_8000;
+    1: return 32'hF800_0000;
+    2: return 32'hFFFF_0000;
+    3: return 32'hF000_0000;
+    4: return 32'h0000_0000;
+    5: return 32'hFFFF_0000;
+    6: return 32'hFFFF_0000;
+    default: return 32'hFFFF_F808;
+  endcase
+endfunction
+
+// The port's checks on a staged job
+function automatic bit job_acceptable(int c, job_words_t words);
+  int unsigned length = int'(words[0][29:16]) + 1;
+  int unsigned base = int'(words[0][14:0]);
+  int unsigned step = int'(words[3][18:11]);
+  int unsigned bin_count = int'(words[3][24:19]) + 1;
+  bit handover = words[7][2];
+  int unsigned chan = int'(words[7][10:4]);
+  if (!part_locked || step == 0 || bin_count > 41) begin
+    return 1'b0;
+  end
+  if (base + (length + 31) / 32 > owned_words(c)) begin
+    return 1'b0;
+  end
+  return !handover || chan < owned_channels(c);
+endfunction
+
+// The job as the search engine receives it, with global code and channel
+function automatic srch_req_t job_request(int c, job_words_t words);
+  srch_req_t request = '0;
+  request.client = c[0];
+  request.op = SrchSubmit;
+  request.job.code_base = 15'(int'(words[0][14:0]) + word_base(c));
+  request.job.code_len_m1 = words[0][29:16];
+  request.job.boc = words[0][31];
+  request.job.code_rate = {5'd0, words[1][26:0]};
+  request.job.start_phase = words[2][15:0];
+  request.job.phases_m1 = words[3][10:0];
+  request.job.step = words[3][18:11];
+  request.job.bins_m1 = words[3][24:19];
+  request.job.noncoh_m1 = words[3][27:25];
+  request.job.center_hz = words[4];
+  request.job.spacing_hz = words[5][15:0];
+  request.job.threshold = words[6][15:0];
+  request.job.fine = words[7][0];
+  request.job.reuse = words[7][1];
+  request.job.handover = words[7][2];
+  request.job.handover_chan = words[7][2] ? 7'(int'(words[7][10:4]) + channel_base(c)) : 7'd0;
+  return request;
 endfunction

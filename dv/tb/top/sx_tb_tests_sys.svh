@@ -575,6 +575,91 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
   endfunction
 endclass
 
+// Live words of a tracking channel: the interval offset in TRACK, LOOP and
+// LOOP_BW with and without reserved bits, and the control words, which the
+// host owns only in open loop. Every answer and read-back comes from the model.
+class sx_tb_test_loop_words extends sx_tb_test_sys;
+  int dropped;
+  int taken;
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  // A host write with the answer the model gives, then the read-back
+  task host_write(sx_tb_chan ch, bit [7:0] offset, bit [31:0] data);
+    bit [31:0] old_value;
+    bit [31:0] new_value;
+    bit ok;
+    env.bus[ch.client].rd(page_addr(ch.rel, offset), old_value);
+    ok = ch.mirror.write_reg(page_word(offset), data);
+    env.bus[ch.client].wr(
+        page_addr(ch.rel, offset), data, ok ? RespOkay : RespSlverr, $sformatf(
+        "%s page 0x%02h in %s loop", ch.name, offset, ch.mirror.cfg.loop.closed ? "closed" : "open"
+        ));
+    env.bus[ch.client].rd(page_addr(ch.rel, offset), new_value);
+    sx_tb_log::check("page read-back", new_value == (ok ? data : old_value), $sformatf(
+                     "%s page 0x%02h reads 0x%08h after writing 0x%08h (%s)",
+                     ch.name,
+                     offset,
+                     new_value,
+                     data,
+                     ok ? "taken" : "refused"
+                     ));
+    if (ok) begin
+      ch.live_offset.push_back(offset);
+      ch.live_data.push_back(data);
+      ch.live_block.push_back(env.fe.block_now());
+      taken++;
+    end else begin
+      dropped++;
+    end
+  endtask
+
+  virtual task run();
+    sx_tb_chan ch;
+    build(SigRandom);
+    boot();
+    env.add_spec(aligned_spec(1'b0, 40.0, 1023));
+    env.program_channel(0, 5, env.specs[0], env.sats[0], ch, 6);
+    env.enable_channel(ch);
+    chans.push_back(ch);
+    run_ms(0.2);
+
+    // Interval offset, then loop words with and without reserved bits
+    host_write(ch, PageTrack,
+               32'(ch.mirror.cfg.taps_n) | (32'd4 << 3) | (32'h1 << 8) | (32'd3 << 9));
+    host_write(ch, PageTrack,
+               32'(ch.mirror.cfg.taps_n) | (32'd1 << 3) | (32'h1 << 8) | (32'h1 << 14));
+    host_write(ch, PageLoop, 32'h0120_3F18);
+    host_write(ch, PageLoop, 32'h1000_0000);
+    host_write(ch, PageLoopBw, 32'h0A12_3456);
+    host_write(ch, PageLoopBw, 32'h4000_0000);
+
+    // Closed loop: the host's control writes are dropped
+    host_write(ch, PageLoop, 32'h0120_3F19);
+    host_write(ch, PageFreqLo, 32'h1234_5678);
+    host_write(ch, PageFreqHi, 32'h0000_0001);
+    host_write(ch, PageCodeRate, 32'(NominalCodeRate + 10));
+    host_write(ch, PageSlew, 32'h0000_4000);
+    run_ms(0.1);
+
+    // Open loop again: the host owns them
+    host_write(ch, PageLoop, 32'h0120_3F18);
+    host_write(ch, PageCodeRate, 32'(NominalCodeRate + 10));
+    host_write(ch, PageSlew, 32'h0000_4000);
+    run_ms(0.6);
+    env.finish();
+  endtask
+
+  virtual function bit reached();
+    bit ok = dropped >= 6 && taken >= 6;
+    sx_tb_log::check("loop words reached", ok, $sformatf(
+                     "%0d writes taken, %0d refused or dropped", taken, dropped));
+    return ok && valid_dumps(chans[0], 1);
+  endfunction
+endclass
+
 // Search registers of each client's map
 localparam bit [19:0] AddrJobCode = 20'h00100;
 localparam bit [19:0] AddrJobCodeRate = 20'h00104;
@@ -1270,6 +1355,10 @@ function automatic sx_tb_test make_sys_test(string name, sx_tb_vifs vifs, longin
     end
     "sys_isolation": begin
       sx_tb_test_isolation test = new(vifs, seed, name);
+      return test;
+    end
+    "sys_loop_words": begin
+      sx_tb_test_loop_words test = new(vifs, seed, name);
       return test;
     end
     "sys_search_handover": begin

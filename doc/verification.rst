@@ -86,7 +86,25 @@ sys_slew_freq          a slew and a frequency write before one visit, a frequenc
 sys_isolation          client 1 cycles enables, fills its ring and gets error
                        responses while client 0's pages, quota, states and
                        records are checked throughout
+sys_loop_words         the interval offset in TRACK, LOOP and LOOP_BW with and
+                       without reserved bits, and host control writes dropped
+                       in closed loop and taken again in open loop
+sys_search_handover    a detection handed over to a channel that then tracks
+                       (checked against the satellite and bit-exactly against
+                       the model), and a second one refused by the spent quota
+sys_search_cancel_fft  a fine-frequency job cancelled inside its FFT, timed
+                       from an identical job on the same snapshot
+sys_search_fairness    one client floods, resubmits after dispatch, cancels and
+                       resubmits and cycles enables, while the other keeps a job
+                       queued; its share of search time and the start of a job
+                       queued while idle
 =====================  ==========================================================
+
+At the top level the two clients take turns, so every search job captures
+its own 8 ms snapshot. ``sys_search_fairness`` therefore runs a few jobs, and
+its share is only good to one job over the number of jobs. The 200-job
+figures for both weight settings come from the ``search_unit`` bench, whose
+datapath stand-in does not capture.
 
 Invariant checkers
 ------------------

@@ -9,5 +9,6 @@ Shaoxing-GNSS baseband
    ingest
    engine
    scheduler
+   disc
    verification
    design_review

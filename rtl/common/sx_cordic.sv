@@ -1,0 +1,145 @@
+// Pipelined vectoring CORDIC. Each cycle it takes one vector and, Iterations
+// + 2 cycles later, returns its magnitude (with the CORDIC gain left in) and
+// its angle in cycles. A negative x is turned by half a cycle first, which
+// adds half a cycle to the angle in four-quadrant mode and nothing in
+// two-quadrant mode, so the latter returns atan(y / x) and ignores a sign flip.
+
+`include "sx_assert.svh"
+
+module sx_cordic #(
+    parameter int unsigned InW = 33,
+    parameter int unsigned Iterations = 18,
+    parameter int unsigned Guard = 4,
+    parameter int unsigned AngleW = 24,
+    parameter int unsigned OutAngleW = 16,
+    parameter int unsigned TagW = 8,
+    localparam int unsigned MagW = InW + 1,
+    localparam int unsigned CordW = InW + Guard + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                   in_valid_i,
+    input logic signed [ InW-1:0] in_x_i,
+    input logic signed [ InW-1:0] in_y_i,
+    input logic                   in_quad4_i,
+    input logic        [TagW-1:0] in_tag_i,
+
+    output logic                        out_valid_o,
+    output logic        [     MagW-1:0] out_mag_o,
+    output logic signed [OutAngleW-1:0] out_angle_o,
+    output logic        [     TagW-1:0] out_tag_o
+);
+
+  localparam int unsigned Stages = Iterations + 1;
+  localparam int unsigned RoundShift = AngleW - OutAngleW;
+
+  `SX_ASSERT_STATIC(AngleTableLength, Iterations <= 24)
+  `SX_ASSERT_STATIC(AngleTableScale, AngleW == 24)
+  `SX_ASSERT_STATIC(AngleNarrowing, AngleW > OutAngleW)
+
+  typedef logic signed [CordW-1:0] cord_t;
+  typedef logic [AngleW-1:0] angle_t;
+
+  // atan(2^-i) / 2 pi in 2^-24 cycle, rounded
+  localparam angle_t AtanTable[24] = '{
+      24'd2097152,
+      24'd1238021,
+      24'd654136,
+      24'd332050,
+      24'd166669,
+      24'd83416,
+      24'd41718,
+      24'd20860,
+      24'd10430,
+      24'd5215,
+      24'd2608,
+      24'd1304,
+      24'd652,
+      24'd326,
+      24'd163,
+      24'd81,
+      24'd41,
+      24'd20,
+      24'd10,
+      24'd5,
+      24'd3,
+      24'd1,
+      24'd1,
+      24'd0
+  };
+
+  logic [Stages-1:0] valid_q;
+  cord_t x_q[Stages];
+  cord_t y_q[Stages];
+  angle_t z_q[Stages];
+  logic [TagW-1:0] tag_q[Stages];
+
+  // Half-cycle turn
+  cord_t x_in;
+  cord_t y_in;
+
+  assign x_in = cord_t'(in_x_i) <<< Guard;
+  assign y_in = cord_t'(in_y_i) <<< Guard;
+
+  always_ff @(posedge clk_i) begin
+    if (in_x_i < 0) begin
+      x_q[0] <= -x_in;
+      y_q[0] <= -y_in;
+      z_q[0] <= in_quad4_i ? angle_t'(1) << (AngleW - 1) : '0;
+    end else begin
+      x_q[0] <= x_in;
+      y_q[0] <= y_in;
+      z_q[0] <= '0;
+    end
+    tag_q[0] <= in_tag_i;
+  end
+
+  // Micro-rotations
+  for (genvar i = 0; i < Iterations; i++) begin : gen_iteration
+    always_ff @(posedge clk_i) begin
+      if (y_q[i] >= 0) begin
+        x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
+        y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
+        z_q[i+1] <= z_q[i] + AtanTable[i];
+      end else begin
+        x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
+        y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
+        z_q[i+1] <= z_q[i] - AtanTable[i];
+      end
+      tag_q[i+1] <= tag_q[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+    end
+  end
+
+  // Scale back and round the angle
+  logic [OutAngleW-1:0] angle_rounded;
+
+  assign angle_rounded = z_q[Stages-1][AngleW-1-:OutAngleW] + OutAngleW'(z_q[Stages-1][RoundShift-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+    end else begin
+      out_valid_o <= valid_q[Stages-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_mag_o   <= MagW'(x_q[Stages-1] >>> Guard);
+    out_angle_o <= angle_rounded;
+    out_tag_o   <= tag_q[Stages-1];
+  end
+
+  `SX_ASSERT_KNOWN(ValidKnown, out_valid_o)
+  `SX_ASSERT(MagnitudeNonNegative, valid_q[Stages-1] |-> x_q[Stages-1] >= 0)
+  `SX_ASSERT(InputKnown, in_valid_i |-> !$isunknown({in_x_i, in_y_i, in_quad4_i}))
+
+endmodule

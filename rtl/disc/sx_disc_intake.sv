@@ -1,0 +1,320 @@
+// Coherent intake of the discriminator. Dumps wait in a two-entry FIFO and
+// are taken one at a time: we reduce the epoch count modulo K four bits per
+// cycle, read the channel's accumulating entry, decide whether the dump
+// continues, starts or misses an interval, and write the sums back. Each
+// channel has two entries, so a finished interval can wait for the update
+// stage while the next one accumulates.
+
+`include "sx_assert.svh"
+
+module sx_disc_intake
+  import sx_pkg::*;
+  import sx_disc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                    dump_valid_i,
+    input dump_t                   dump_i,
+    input logic  [NumChannels-1:0] enabled_i,
+
+    // Finished intervals, oldest first
+    output logic      done_valid_o,
+    input  logic      done_ready_i,
+    output finished_t done_o,
+
+    // Update stage read of a finished entry, data in the next cycle
+    input  logic                      upd_rd_valid_i,
+    output logic                      upd_rd_ready_o,
+    input  logic       [CohAddrW-1:0] upd_rd_addr_i,
+    output coh_entry_t                rd_data_o,
+
+    output logic overrun_o
+);
+
+  localparam int unsigned ModBitsPerCycle = 4;
+  localparam int unsigned ModCycles = EpochW / ModBitsPerCycle;
+  localparam int unsigned ModCountW = $clog2(ModCycles);
+  localparam int unsigned DumpW = $bits(dump_t);
+  localparam int unsigned EntryW = $bits(coh_entry_t);
+
+  `SX_ASSERT_STATIC(WholeNibbles, EpochW % ModBitsPerCycle == 0)
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StMod,
+    StRead,
+    StCheck,
+    StWrite
+  } state_e;
+
+  // Dump FIFO
+  logic fifo_in_valid;
+  logic fifo_in_ready;
+  logic fifo_out_valid;
+  logic fifo_pop;
+  // The span flag, the skipped count and the raw-record flag are the port's
+  // verilator lint_off UNUSEDSIGNAL
+  dump_t work;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [DumpW-1:0] work_bits;
+  logic dump_lost;
+
+  assign fifo_in_valid = dump_valid_i && enabled_i[dump_i.chan];
+  assign dump_lost     = fifo_in_valid && !fifo_in_ready;
+  assign work          = dump_t'(work_bits);
+
+  // The FIFO's ready already says full
+  // verilator lint_off PINCONNECTEMPTY
+  sx_fifo #(
+      .Width(DumpW),
+      .Depth(2)
+  ) u_dump_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (fifo_in_valid),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (dump_i),
+      .out_valid_o(fifo_out_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (work_bits),
+      .count_o    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Sequencer
+  state_e state_q;
+  state_e state_d;
+  logic [ModCountW-1:0] mod_count_q;
+  logic [4:0] rem_q;
+  logic [4:0] rem_d;
+  logic [5:0] interval;
+
+  assign interval = interval_len(work.trk.coh_k);
+
+  function automatic logic [4:0] mod_step(logic [4:0] rem, logic bit_in, logic [5:0] len);
+    logic [5:0] trial;
+    trial = {rem, bit_in};
+    return trial >= len ? 5'(trial - len) : trial[4:0];
+  endfunction
+
+  // Four restoring steps, most significant bits first
+  always_comb begin
+    logic [ModBitsPerCycle-1:0] bits;
+    bits  = work.epoch[EpochW-1-ModBitsPerCycle*mod_count_q-:ModBitsPerCycle];
+    rem_d = rem_q;
+    for (int step = ModBitsPerCycle - 1; step >= 0; step--) begin
+      rem_d = mod_step(rem_d, bits[step], interval);
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StIdle:  if (fifo_out_valid) state_d = StMod;
+      StMod:   if (mod_count_q == ModCountW'(ModCycles - 1)) state_d = StRead;
+      StRead:  state_d = StCheck;
+      StCheck: state_d = StWrite;
+      StWrite: state_d = StIdle;
+      default: state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      mod_count_q <= '0;
+      rem_q       <= '0;
+    end else begin
+      state_q <= state_d;
+      if (state_q == StIdle) begin
+        mod_count_q <= '0;
+        rem_q       <= '0;
+      end else if (state_q == StMod) begin
+        mod_count_q <= mod_count_q + 1'b1;
+        rem_q       <= rem_d;
+      end
+    end
+  end
+
+  // Per-channel state
+  logic [NumChannels-1:0] open_q;
+  logic [NumChannels-1:0] bank_q;
+  logic [NumChannels-1:0] pending_q;
+  logic [NumChannels-1:0] lost_q;
+  chan_t chan;
+  logic [CohAddrW-1:0] work_addr;
+
+  assign chan      = work.chan;
+  assign work_addr = {bank_q[chan], chan};
+
+  // Sum RAM, the intake reading first
+  logic ram_rd_en;
+  logic [CohAddrW-1:0] ram_rd_addr;
+  logic [EntryW-1:0] ram_rd_data;
+  logic ram_wr_en;
+  coh_entry_t ram_wr_data;
+  logic upd_rd_allowed;
+
+  assign upd_rd_allowed = state_q != StRead && state_q != StCheck && state_q != StWrite;
+  assign upd_rd_ready_o = upd_rd_allowed;
+  assign ram_rd_en      = state_q == StRead || (upd_rd_valid_i && upd_rd_allowed);
+  assign ram_rd_addr    = state_q == StRead ? work_addr : upd_rd_addr_i;
+  assign rd_data_o      = coh_entry_t'(ram_rd_data);
+
+  sx_ram_1r1w #(
+      .Depth(CohEntries),
+      .Width(EntryW)
+  ) u_sums (
+      .clk_i    (clk_i),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_addr),
+      .rd_data_o(ram_rd_data),
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(work_addr),
+      .wr_data_i(ram_wr_data)
+  );
+
+  // Interval decision on the entry read in StRead
+  coh_entry_t stored;
+  logic [EpochW-1:0] since_start;
+  logic continues_q;
+  logic starts_q;
+  logic finishes_q;
+
+  assign stored      = coh_entry_t'(ram_rd_data);
+  assign since_start = work.epoch - stored.start_epoch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      continues_q <= 1'b0;
+      starts_q    <= 1'b0;
+      finishes_q  <= 1'b0;
+    end else if (state_q == StCheck) begin
+      logic continues;
+      logic starts;
+      continues = open_q[chan] && stored.gen == work.gen && since_start < EpochW'(interval);
+      starts = !continues && rem_q == work.trk.coh_offset;
+      continues_q <= continues;
+      starts_q <= starts;
+      finishes_q <= continues ? since_start == EpochW'(interval - 1'b1) :
+          starts && interval == 6'd1;
+    end
+  end
+
+  // New sums, built in StWrite from the entry that the RAM still holds
+  always_comb begin
+    ram_wr_data = stored;
+    for (int tap = 0; tap < NumCorr; tap++) begin
+      if (starts_q) begin
+        ram_wr_data.coh[tap].i = CohW'(work.corr[tap].i);
+        ram_wr_data.coh[tap].q = CohW'(work.corr[tap].q);
+      end else begin
+        ram_wr_data.coh[tap].i = stored.coh[tap].i + CohW'(work.corr[tap].i);
+        ram_wr_data.coh[tap].q = stored.coh[tap].q + CohW'(work.corr[tap].q);
+      end
+    end
+    if (starts_q) begin
+      ram_wr_data.gen         = work.gen;
+      ram_wr_data.start_epoch = work.epoch;
+      ram_wr_data.taps_n      = work.taps_n;
+      ram_wr_data.invalid     = work.invalid;
+      ram_wr_data.saturated   = work.saturated;
+    end else begin
+      ram_wr_data.invalid = stored.invalid || work.invalid || lost_q[chan] ||
+          work.taps_n != stored.taps_n;
+      ram_wr_data.saturated = stored.saturated || work.saturated;
+    end
+    ram_wr_data.client    = work.client;
+    ram_wr_data.trk       = work.trk;
+    ram_wr_data.carr_freq = work.carr_freq;
+    ram_wr_data.code_rate = work.code_rate;
+  end
+
+  logic writing;
+  logic finishing;
+  logic queue_in_ready;
+  logic push;
+  logic refused;
+
+  assign writing   = state_q == StWrite;
+  assign ram_wr_en = writing && (continues_q || starts_q);
+  assign finishing = writing && finishes_q;
+  assign push      = finishing && !pending_q[chan] && queue_in_ready;
+  assign refused   = finishing && !push;
+  assign fifo_pop  = writing;
+
+  // Finished-interval queue; a channel is in it at most once
+  finished_t queue_in;
+  logic queue_pop;
+  logic [7:0] queue_count;
+
+  assign queue_in  = '{chan: chan, bank: bank_q[chan]};
+  assign queue_pop = done_valid_o && done_ready_i;
+
+  sx_fifo #(
+      .Width($bits(finished_t)),
+      .Depth(NumChannels)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (queue_in_ready),
+      .in_data_i  (queue_in),
+      .out_valid_o(done_valid_o),
+      .out_ready_i(done_ready_i),
+      .out_data_o (done_o),
+      .count_o    (queue_count)
+  );
+
+  // A disabled channel forgets its open interval
+  logic [NumChannels-1:0] open_d;
+  logic [NumChannels-1:0] lost_d;
+
+  always_comb begin
+    open_d = open_q;
+    lost_d = lost_q;
+    if (writing) begin
+      open_d[chan] = (continues_q || starts_q) && !finishes_q;
+      lost_d[chan] = 1'b0;
+    end
+    if (dump_lost) begin
+      lost_d[dump_i.chan] = 1'b1;
+    end
+    open_d &= enabled_i;
+    lost_d &= enabled_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q    <= '0;
+      bank_q    <= '0;
+      pending_q <= '0;
+      lost_q    <= '0;
+    end else begin
+      open_q <= open_d;
+      lost_q <= lost_d;
+      if (push) begin
+        bank_q[chan]    <= !bank_q[chan];
+        pending_q[chan] <= 1'b1;
+      end
+      if (queue_pop) begin
+        pending_q[done_o.chan] <= 1'b0;
+      end
+    end
+  end
+
+  assign overrun_o = dump_lost || refused;
+
+  `SX_ASSERT_KNOWN(StateKnown, state_q)
+  `SX_ASSERT_KNOWN(OverrunKnown, overrun_o)
+  `SX_ASSERT(RemainderBelowLength, state_q == StMod |-> 6'(rem_q) < interval)
+  `SX_ASSERT(PopOnlyHead, fifo_pop |-> fifo_out_valid)
+  `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
+  `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
+  `SX_ASSERT(EntryHeldWhileDeciding, state_q == StWrite |-> !$past(ram_rd_en))
+  `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
+
+endmodule

@@ -1,0 +1,54 @@
+// Types shared by the discriminator's intake and update stages
+package sx_disc_pkg;
+
+  import sx_pkg::*;
+
+  localparam int unsigned CohEntries = 2 * NumChannels;
+  localparam int unsigned CohAddrW = $clog2(CohEntries);
+  localparam int unsigned CordInW = 33;
+  localparam int unsigned CordMagW = CordInW + 1;
+  localparam int unsigned UW = CohW + 1;
+  localparam int unsigned MantW = 16;
+  localparam int unsigned EpochLoW = 16;
+  localparam int unsigned Prompt = NumTaps / 2;
+
+  typedef struct packed {
+    logic signed [CohW-1:0] q;
+    logic signed [CohW-1:0] i;
+  } coh_t;
+
+  // One coherent interval in the sum RAM
+  typedef struct packed {
+    coh_t [NumCorr-1:0]          coh;
+    gen_t                        gen;
+    logic [EpochW-1:0]           start_epoch;
+    logic [TapsW-1:0]            taps_n;
+    logic                        invalid;
+    logic                        saturated;
+    logic                        client;
+    trk_cfg_t                    trk;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic [CodeRateW-1:0]        code_rate;
+  } coh_entry_t;
+
+  // Finished interval waiting for the update stage
+  typedef struct packed {
+    chan_t chan;
+    logic  bank;
+  } finished_t;
+
+  // Normalized prompt of the last processed interval
+  typedef struct packed {
+    logic                    valid;
+    gen_t                    gen;
+    logic [EpochLoW-1:0]     epoch_lo;
+    logic signed [MantW-1:0] i;
+    logic signed [MantW-1:0] q;
+  } prev_t;
+
+  // Interval length; a coh_k of zero counts as one
+  function automatic logic [5:0] interval_len(logic [4:0] coh_k);
+    return coh_k == '0 ? 6'd1 : {1'b0, coh_k};
+  endfunction
+
+endpackage

@@ -1,0 +1,4 @@
+rtl/common/sx_pkg.sv
+-f rtl/common/common.f
+-f rtl/disc/disc.f
+dv/tb/disc_unit/tb_disc_unit.sv

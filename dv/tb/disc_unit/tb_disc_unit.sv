@@ -1,0 +1,738 @@
+// Designer's unit test of the discriminator, the CORDIC and the divider. Every
+// expected value is worked out here in real or wide integer arithmetic.
+
+module tb_disc_unit;
+  import sx_pkg::*;
+
+  localparam int unsigned HalfPeriod = 873;
+  localparam int unsigned CordicTagW = 8;
+  localparam real Pi = 3.14159265358979323846;
+  localparam int unsigned Timeout = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  int errors = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+      if (errors > 30) $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // Device under test
+  logic dump_valid = 1'b0;
+  dump_t dump = '0;
+  logic [NumChannels-1:0] enabled = '1;
+  logic out_valid;
+  logic out_ready = 1'b1;
+  disc_out_t out;
+  logic div_req_valid = 1'b0;
+  logic div_req_ready;
+  div_req_t div_req = '0;
+  logic div_rsp_valid;
+  logic [DivQuotW-1:0] div_rsp_quot;
+  logic overrun;
+
+  sx_disc u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dump_valid_i   (dump_valid),
+      .dump_i         (dump),
+      .enabled_i      (enabled),
+      .out_valid_o    (out_valid),
+      .out_ready_i    (out_ready),
+      .out_o          (out),
+      .div_req_valid_i(div_req_valid),
+      .div_req_ready_o(div_req_ready),
+      .div_req_i      (div_req),
+      .div_rsp_valid_o(div_rsp_valid),
+      .div_rsp_quot_o (div_rsp_quot),
+      .overrun_o      (overrun)
+  );
+
+  // A CORDIC of its own for the direct checks
+  logic cordic_in_valid = 1'b0;
+  logic signed [32:0] cordic_x = '0;
+  logic signed [32:0] cordic_y = '0;
+  logic cordic_quad4 = 1'b0;
+  logic [CordicTagW-1:0] cordic_tag = '0;
+  logic cordic_out_valid;
+  logic [33:0] cordic_mag;
+  logic signed [15:0] cordic_angle;
+  logic [CordicTagW-1:0] cordic_out_tag;
+
+  sx_cordic #(
+      .InW (33),
+      .TagW(CordicTagW)
+  ) u_cordic (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (cordic_in_valid),
+      .in_x_i     (cordic_x),
+      .in_y_i     (cordic_y),
+      .in_quad4_i (cordic_quad4),
+      .in_tag_i   (cordic_tag),
+      .out_valid_o(cordic_out_valid),
+      .out_mag_o  (cordic_mag),
+      .out_angle_o(cordic_angle),
+      .out_tag_o  (cordic_out_tag)
+  );
+
+  // Results, overruns and divider responses as they happen
+  disc_out_t results[$];
+  int overruns = 0;
+  logic [DivQuotW-1:0] quotients[$];
+  bit random_ready = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) results.push_back(out);
+    if (rst_n && overrun) overruns++;
+    if (rst_n && div_rsp_valid) quotients.push_back(div_rsp_quot);
+  end
+
+  always @(negedge clk) begin
+    out_ready <= random_ready ? 1'($urandom_range(0, 1)) : 1'b1;
+  end
+
+  // CORDIC gain after 18 iterations
+  function automatic real cordic_gain();
+    real gain = 1.0;
+    for (int i = 0; i < 18; i++) gain = gain * $sqrt(1.0 + 2.0 ** (-2.0 * i));
+    return gain;
+  endfunction
+
+  // Angle in 2^-16 cycle, distance on the circle
+  function automatic int angle_distance(int got, real expected_cycles);
+    real diff;
+    diff = real'(got) / 65536.0 - expected_cycles;
+    diff = diff - $floor(diff + 0.5);
+    return int'($rtoi((diff < 0 ? -diff : diff) * 65536.0 + 0.5));
+  endfunction
+
+  // Correlation shapes, tau in chips
+  function automatic real boc_order(real tau, int order);
+    real magnitude;
+    int  k;
+    magnitude = tau < 0 ? -tau : tau;
+    if (magnitude >= 1.0) return 0.0;
+    k = int'($ceil(2.0 * order * magnitude));
+    if (k == 0) return 1.0;
+    return ((k % 2 == 1) ? 1.0 : -1.0) *
+        ((-k * k + 2.0 * k * order + k - order) / order - (4.0 * order - 2.0 * k + 1.0) * magnitude);
+  endfunction
+
+  function automatic real shape(real tau, int kind);
+    if (kind == 0) return boc_order(tau, 1);
+    return 29.0 / 33.0 * boc_order(tau, 1) + 4.0 / 33.0 * boc_order(tau, 6);
+  endfunction
+
+  // The code discriminator's method in real arithmetic
+  function automatic void model_code(input real u[9], input int n, input int eps,
+                                     output int case_id, output real tau);
+    int left;
+    int right;
+    int peak_tap;
+    real peak;
+    int low;
+    real v[4];
+    real num;
+    real den;
+    real fraction;
+    left = 4 - n;
+    right = 4 + n;
+    peak = -1.0;
+    peak_tap = left;
+    for (int j = left; j <= right; j++) begin
+      if (u[j] > peak) begin
+        peak = u[j];
+        peak_tap = j;
+      end
+    end
+    if (peak == 0.0) begin
+      case_id = 0;
+      tau = 0.0;
+      return;
+    end
+    if (peak_tap >= right - 1) begin
+      if (64.0 * u[right-4] < eps * peak) begin
+        case_id = 1;
+        tau = n * ((u[n] > u[n+1]) ? u[n] - u[n+1] : u[n+1] - u[n]) / peak;
+        return;
+      end
+      if (peak_tap == right || u[right] > u[right-2]) begin
+        case_id = peak_tap == right ? 2 : 3;
+        low = right - 1;
+        v = '{u[right-2], u[right-1], u[right], u[right-2] + u[right] - u[right-1]};
+      end else begin
+        case_id = 4;
+        low = right - 2;
+        v = '{u[right-3], u[right-2], u[right-1], u[right]};
+      end
+    end else if (peak_tap <= left + 1) begin
+      if (64.0 * u[left+4] < eps * peak) begin
+        case_id = 10;
+        tau = -n * ((u[8-n] > u[7-n]) ? u[8-n] - u[7-n] : u[7-n] - u[8-n]) / peak;
+        return;
+      end
+      if (peak_tap == left || u[left] > u[left+2]) begin
+        case_id = peak_tap == left ? 9 : 8;
+        low = left;
+        v = '{u[left+2] + u[left] - u[left+1], u[left], u[left+1], u[left+2]};
+      end else begin
+        case_id = 7;
+        low = left + 1;
+        v = '{u[left], u[left+1], u[left+2], u[left+3]};
+      end
+    end else begin
+      if (u[peak_tap+1] > u[peak_tap-1] || (u[peak_tap+1] == u[peak_tap-1] && peak_tap < 4)) begin
+        case_id = 5;
+        low = peak_tap;
+      end else begin
+        case_id = 6;
+        low = peak_tap - 1;
+      end
+      v = '{u[low-1], u[low], u[low+1], u[low+2]};
+    end
+    num = v[2] - v[1];
+    den = v[1] + v[2] - v[0] - v[3];
+    if (den <= 0.0) fraction = num == 0.0 ? 0.0 : 0.125;
+    else
+      fraction = (num < 0 ? -num : num) / (2.0 * den) > 0.125 ? 0.125 :
+        (num < 0 ? -num : num) / (2.0 * den);
+    tau = (2.0 * low - 7.0) / 8.0 + (num < 0 ? -fraction : (num > 0 ? fraction : 0.0));
+  endfunction
+
+  // Dump of one channel; taps outside 4 - N .. 4 + N are zero
+  function automatic dump_t make_dump(int chan, int gen, longint epoch, int taps_n, int coh_k,
+                                      int offset, bit pilot);
+    dump_t d;
+    d = '0;
+    d.chan = chan;
+    d.client = chan[0];
+    d.gen = gen;
+    d.epoch = epoch[31:0];
+    d.taps_n = taps_n;
+    d.trk.pilot = pilot;
+    d.trk.coh_k = coh_k;
+    d.trk.coh_offset = offset;
+    d.trk.loop.eps = 6'd2;
+    d.carr_freq = 48'(chan * 1000 + epoch);
+    d.code_rate = 32'(chan * 7 + epoch);
+    return d;
+  endfunction
+
+  task automatic send(dump_t d, int gap = 40);
+    @(negedge clk);
+    dump_valid = 1'b1;
+    dump = d;
+    @(negedge clk);
+    dump_valid = 1'b0;
+    repeat (gap - 1) @(negedge clk);
+  endtask
+
+  task automatic wait_results(int count);
+    int waited = 0;
+    while (results.size() < count && waited < Timeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(results.size() >= count, $sformatf(
+          "timeout waiting for %0d results, have %0d", count, results.size()));
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CORDIC against real arithmetic
+
+  typedef struct {
+    real magnitude;
+    real angle;
+    bit  quad4;
+  } cordic_expect_t;
+
+  task automatic test_cordic();
+    cordic_expect_t expected[$];
+    int sent = 0;
+    int checked = 0;
+    real gain;
+    gain = cordic_gain();
+    fork
+      begin
+        for (int index = 0; index < 3000; index++) begin
+          longint x;
+          longint y;
+          real radius;
+          real phase;
+          bit quad4;
+          if (index < 8) begin
+            x = index[0] ? -longint'(1 << 20) : longint'(1 << 20);
+            y = index[1] ? -longint'(777) : (index[2] ? 0 : longint'(1 << 19));
+          end else begin
+            radius = 2.0 ** ($urandom_range(10, 31) + $urandom_range(0, 999) / 1000.0);
+            phase = 2.0 * Pi * $urandom_range(0, 1 << 20) / 1048576.0;
+            x = longint'($rtoi(radius * $cos(phase)));
+            y = longint'($rtoi(radius * $sin(phase)));
+          end
+          quad4 = index % 3 != 0;
+          @(negedge clk);
+          cordic_in_valid = 1'b1;
+          cordic_x = 33'(x);
+          cordic_y = 33'(y);
+          cordic_quad4 = quad4;
+          cordic_tag = CordicTagW'(index);
+          expected.push_back('{magnitude: $sqrt(real'(x) * real'(x) + real'(y) * real'(y)),
+                             angle:
+                             quad4
+                             ?
+                             $atan2(real'(y), real'(x)) / (2.0 * Pi)
+                             : (
+                             x
+                             == 0 ?
+                             (y >= 0 ? 0.25 : -0.25)
+                             : $atan(
+                                 real'(y) / real'(x)
+                             ) / (
+                             2.0 * Pi
+                             )
+                             ),
+                             quad4: quad4});
+          sent++;
+        end
+        @(negedge clk);
+        cordic_in_valid = 1'b0;
+      end
+      begin
+        while (checked < 3000) begin
+          @(posedge clk);
+          if (cordic_out_valid) begin
+            cordic_expect_t e;
+            real mag_error;
+            check(expected.size() != 0, "CORDIC output without input");
+            e = expected.pop_front();
+            check(cordic_out_tag == CordicTagW'(checked), "CORDIC tag out of order");
+            mag_error = real'(cordic_mag) - gain * e.magnitude;
+            check((mag_error < 0 ? -mag_error : mag_error) <= 6.0 + 1.0e-5 * e.magnitude, $sformatf(
+                  "CORDIC magnitude %0d, expected %f", cordic_mag, gain * e.magnitude));
+            check(angle_distance(cordic_angle, e.angle) <= 1, $sformatf(
+                  "CORDIC angle %0d, expected %f cycle (quad4 %0d)", cordic_angle, e.angle, e.quad4
+                  ));
+            checked++;
+          end
+        end
+      end
+    join
+    $display("cordic: %0d vectors checked", checked);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Divider through the loop engine's port, one request in flight
+
+  int div_checked = 0;
+  bit div_stop = 1'b0;
+
+  task automatic divide_once(logic [DivNumW-1:0] num, logic [DivDenW-1:0] den);
+    logic [DivQuotW-1:0] expected;
+    longint unsigned wide;
+    int waited = 0;
+    if (den == 0) expected = '1;
+    else begin
+      wide = 64'(num) / 64'(den);
+      expected = wide > 64'hffff_ffff ? '1 : 32'(wide);
+    end
+    @(negedge clk);
+    div_req_valid = 1'b1;
+    div_req.num   = num;
+    div_req.den   = den;
+    do @(posedge clk); while (!div_req_ready);
+    @(negedge clk);
+    div_req_valid = 1'b0;
+    while (quotients.size() == 0 && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(quotients.size() == 1, "divider response missing or duplicated");
+    if (quotients.size() != 0) begin
+      logic [DivQuotW-1:0] got;
+      got = quotients.pop_front();
+      check(got == expected, $sformatf(
+            "divide %0d / %0d gave %0d, expected %0d", num, den, got, expected));
+    end
+    div_checked++;
+  endtask
+
+  task automatic divider_traffic(int count);
+    for (int index = 0; index < count && !div_stop; index++) begin
+      logic [DivNumW-1:0] num;
+      logic [DivDenW-1:0] den;
+      int shape_pick;
+      shape_pick = $urandom_range(0, 5);
+      num = {$urandom(), $urandom()} >> $urandom_range(0, 47);
+      den = $urandom() >> $urandom_range(0, 31);
+      if (shape_pick == 0) den = '0;
+      if (shape_pick == 1) num = {16'(den), 32'($urandom())};
+      if (shape_pick == 2) num = {16'(den) - 16'd1, 32'hffff_ffff};
+      divide_once(num, den);
+      repeat ($urandom_range(0, 60)) @(negedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Intake: K-dump sums, interval alignment, prompt phase and frequency
+
+  typedef struct {
+    longint i[NumCorr];
+    longint q[NumCorr];
+  } sums_t;
+
+  function automatic dump_t rotating_dump(int chan, int gen, longint epoch, int coh_k, int offset,
+                                          bit pilot, real step, ref sums_t sums);
+    dump_t d;
+    real   phase;
+    d = make_dump(chan, gen, epoch, 2, coh_k, offset, pilot);
+    phase = 0.3 + step * epoch;
+    for (int tap = 0; tap < NumCorr; tap++) begin
+      real amplitude;
+      if (tap == DataArm) amplitude = 300000.0;
+      else if (tap < 2 || tap > 6) amplitude = 0.0;
+      else amplitude = 2000000.0 * shape((tap - 4) / 4.0, 0) + 17.0 * tap;
+      d.corr[tap].i = acc_t'($rtoi(amplitude * $cos(2.0 * Pi * phase)));
+      d.corr[tap].q = acc_t'($rtoi(amplitude * $sin(2.0 * Pi * phase)));
+      sums.i[tap] += longint'(d.corr[tap].i);
+      sums.q[tap] += longint'(d.corr[tap].q);
+    end
+    return d;
+  endfunction
+
+  function automatic void check_sums(disc_out_t r, sums_t sums, string label);
+    real envelope;
+    real peak;
+    check(longint'(r.prompt_i) == sums.i[4] && longint'(r.prompt_q) == sums.q[4], $sformatf(
+          "%s: prompt sums %0d %0d, expected %0d %0d",
+          label,
+          r.prompt_i,
+          r.prompt_q,
+          sums.i[4],
+          sums.q[4]
+          ));
+    check(longint'(r.data_i) == sums.i[DataArm] && longint'(r.data_q) == sums.q[DataArm], $sformatf(
+          "%s: data arm sums differ", label));
+    peak = 0.0;
+    for (int tap = 2; tap <= 6; tap++) begin
+      envelope = $sqrt(real'(sums.i[tap]) ** 2 + real'(sums.q[tap]) ** 2);
+      if (envelope > peak) peak = envelope;
+    end
+    check(
+        real'(r.peak_env) > peak * (1.0 - 1.0e-4) - 2.0 &&
+              real'(r.peak_env) < peak * (1.0 + 1.0e-4) + 2.0,
+        $sformatf("%s: peak_env %0d, expected %f", label, r.peak_env, peak));
+  endfunction
+
+  task automatic test_intervals();
+    sums_t sums[$];
+    sums_t open;
+    real step;
+    int first_result;
+    step = 0.0123;
+    first_result = results.size();
+    open = '{default: '0};
+
+    // K = 4 from offset 1: epoch 0 is discarded, 1..4, 5..8 and 9..12 are
+    // intervals, 13 opens one that never finishes
+    for (longint epoch = 0; epoch < 14; epoch++) begin
+      dump_t d;
+      sums_t scratch;
+      scratch = '{default: '0};
+      if (epoch >= 1 && (epoch - 1) % 4 == 0) open = '{default: '0};
+      if (epoch >= 1) d = rotating_dump(5, 3, epoch, 4, 1, 1'b1, step, open);
+      else d = rotating_dump(5, 3, epoch, 4, 1, 1'b1, step, scratch);
+      send(d);
+      if (epoch >= 1 && (epoch - 1) % 4 == 3) sums.push_back(open);
+    end
+    wait_results(first_result + 3);
+    idle(400);
+    check(results.size() == first_result + 3, "intervals: wrong number of results");
+    for (int index = 0; index < 3 && first_result + index < results.size(); index++) begin
+      disc_out_t r;
+      real expected_phase;
+      real previous_phase;
+      r = results[first_result+index];
+      check(r.chan == 5 && r.gen == 3 && r.client == 1'b1, "intervals: channel fields");
+      check(r.epoch == 32'(1 + 4 * index), $sformatf("intervals: epoch %0d", r.epoch));
+      check(r.first == (index == 0), "intervals: first flag");
+      check(r.freq_valid == (index != 0), "intervals: freq_valid");
+      check(!r.invalid && !r.saturated, "intervals: flags");
+      check(r.carr_freq == 48'(5000 + 4 + 4 * index) && r.code_rate == 32'(35 + 4 + 4 * index),
+            "intervals: last dump's carrier frequency and code rate");
+      check_sums(r, sums[index], $sformatf("interval %0d", index));
+      expected_phase = $atan2(real'(sums[index].q[4]), real'(sums[index].i[4])) / (2.0 * Pi);
+      check(angle_distance(r.phase_err, expected_phase) <= 1, $sformatf(
+            "intervals: phase_err %0d, expected %f cycle", r.phase_err, expected_phase));
+      if (index != 0) begin
+        previous_phase = $atan2(real'(sums[index-1].q[4]), real'(sums[index-1].i[4])) / (2.0 * Pi);
+        check(angle_distance(r.freq_err, expected_phase - previous_phase) <= 3, $sformatf(
+              "intervals: freq_err %0d, expected %f cycle",
+              r.freq_err,
+              expected_phase - previous_phase
+              ));
+      end
+    end
+    $display("intervals: %0d results checked", results.size() - first_result);
+  endtask
+
+  // Two-quadrant carrier discriminators on a data channel with a bit flip
+  task automatic test_data_channel();
+    int first_result;
+    dump_t d;
+    real phase[2];
+    first_result = results.size();
+    phase = '{0.2, 0.2 + 0.5 + 0.01};
+    for (int index = 0; index < 2; index++) begin
+      d = make_dump(9, 1, index, 2, 1, 0, 1'b0);
+      for (int tap = 2; tap <= 6; tap++) begin
+        real amplitude;
+        amplitude = 1500000.0 * shape((tap - 4) / 4.0, 0) + 5.0;
+        d.corr[tap].i = acc_t'($rtoi(amplitude * $cos(2.0 * Pi * phase[index])));
+        d.corr[tap].q = acc_t'($rtoi(amplitude * $sin(2.0 * Pi * phase[index])));
+      end
+      send(d);
+    end
+    wait_results(first_result + 2);
+    if (results.size() >= first_result + 2) begin
+      disc_out_t r;
+      r = results[first_result+1];
+      check(r.freq_valid, "data channel: freq_valid");
+      check(angle_distance(r.phase_err, 0.21) <= 2, $sformatf(
+            "data channel: phase_err %0d, expected 0.21 cycle", r.phase_err));
+      check(angle_distance(r.freq_err, 0.01) <= 3, $sformatf(
+            "data channel: freq_err %0d, expected 0.01 cycle", r.freq_err));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Restart on a new generation, invalid dumps, a change of N and disables
+
+  task automatic test_restarts();
+    int first_result;
+    sums_t sums;
+    dump_t d;
+    first_result = results.size();
+
+    // Channel 6, K = 2: the generation-2 dump at epoch 1 starts nothing
+    send(make_dump(6, 1, 0, 2, 2, 0, 1'b1));
+    send(make_dump(6, 2, 1, 2, 2, 0, 1'b1));
+    sums = '{default: '0};
+    for (longint epoch = 2; epoch < 4; epoch++) begin
+      d = make_dump(6, 2, epoch, 2, 2, 0, 1'b1);
+      d.corr[4].i = acc_t'(1000 * epoch);
+      d.corr[4].q = acc_t'(-77);
+      sums.i[4] += longint'(d.corr[4].i);
+      sums.q[4] += longint'(d.corr[4].q);
+      send(d);
+    end
+    wait_results(first_result + 1);
+    idle(300);
+    check(results.size() == first_result + 1, "restart: one result expected");
+    if (results.size() > first_result) begin
+      disc_out_t r;
+      r = results[first_result];
+      check(r.gen == 2 && r.epoch == 2 && r.first, "restart: new generation's first interval");
+      check(longint'(r.prompt_i) == sums.i[4] && longint'(r.prompt_q) == sums.q[4],
+            "restart: sums include only the new generation");
+    end
+
+    // Channel 7, K = 2: an invalid dump, then a change of N inside an interval
+    first_result = results.size();
+    send(make_dump(7, 0, 0, 2, 2, 0, 1'b1));
+    d = make_dump(7, 0, 1, 2, 2, 0, 1'b1);
+    d.invalid = 1'b1;
+    send(d);
+    send(make_dump(7, 0, 2, 2, 2, 0, 1'b1));
+    send(make_dump(7, 0, 3, 3, 2, 0, 1'b1));
+    d = make_dump(7, 0, 4, 3, 2, 0, 1'b1);
+    d.saturated = 1'b1;
+    send(d);
+    send(make_dump(7, 0, 5, 3, 2, 0, 1'b1));
+    wait_results(first_result + 3);
+    if (results.size() >= first_result + 3) begin
+      check(results[first_result].invalid, "invalid dump makes the interval invalid");
+      check(results[first_result+1].invalid, "change of N makes the interval invalid");
+      check(!results[first_result+2].invalid && results[first_result+2].saturated,
+            "saturation flag of a valid interval");
+      check(!results[first_result+2].freq_valid, "no frequency after an invalid interval");
+      check(results[first_result+2].taps_n == 3, "N of the interval");
+    end
+
+    // Channel 8: a disable in mid-interval drops it and forgets the prompt
+    first_result = results.size();
+    send(make_dump(8, 0, 0, 2, 2, 0, 1'b1));
+    send(make_dump(8, 0, 1, 2, 2, 0, 1'b1));
+    send(make_dump(8, 0, 2, 2, 2, 0, 1'b1));
+    @(negedge clk);
+    enabled[8] = 1'b0;
+    send(make_dump(8, 0, 3, 2, 2, 0, 1'b1));
+    enabled[8] = 1'b1;
+    send(make_dump(8, 0, 4, 2, 2, 0, 1'b1));
+    send(make_dump(8, 0, 5, 2, 2, 0, 1'b1));
+    wait_results(first_result + 2);
+    idle(300);
+    check(results.size() == first_result + 2, "disable: two results expected");
+    if (results.size() >= first_result + 2) begin
+      check(results[first_result].epoch == 0 && results[first_result+1].epoch == 4,
+            "disable: the interval from epoch 2 is dropped");
+      check(results[first_result+1].first, "disable: first set after the disable");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Overrun: a third dump in three cycles finds the intake FIFO full
+
+  task automatic test_overrun();
+    int first_result;
+    int first_overruns;
+    dump_t burst[3];
+    first_result   = results.size();
+    first_overruns = overruns;
+
+    // Channel 12 with K = 3 opens an interval whose middle dump is lost
+    send(make_dump(12, 0, 0, 2, 3, 0, 1'b1));
+    burst[0] = make_dump(13, 0, 0, 2, 1, 0, 1'b1);
+    burst[1] = make_dump(14, 0, 0, 2, 1, 0, 1'b1);
+    burst[2] = make_dump(12, 0, 1, 2, 3, 0, 1'b1);
+    @(negedge clk);
+    for (int index = 0; index < 3; index++) begin
+      dump_valid = 1'b1;
+      dump = burst[index];
+      @(negedge clk);
+    end
+    dump_valid = 1'b0;
+    idle(60);
+    check(overruns == first_overruns + 1, $sformatf(
+          "overrun: %0d pulses, expected 1", overruns - first_overruns));
+    send(make_dump(12, 0, 2, 2, 3, 0, 1'b1));
+    wait_results(first_result + 3);
+    idle(300);
+    check(results.size() == first_result + 3, "overrun: three results expected");
+    if (results.size() >= first_result + 3) begin
+      check(results[first_result].chan == 13 && results[first_result+1].chan == 14,
+            "overrun: the first two dumps of the burst are kept");
+      check(results[first_result+2].chan == 12 && results[first_result+2].invalid,
+            "overrun: the interval that lost a dump is invalid");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Code discriminator sweep against the method in real arithmetic
+
+  int  sweep_points = 0;
+  real worst_error = 0.0;
+
+  task automatic test_code_sweep(int kind, int n);
+    real amplitude;
+    real phase;
+    real step;
+    int  point;
+    step  = 1.0 / 32.0;
+    point = 0;
+    for (int index = 0; index < (n + 1) * 16; index++) begin
+      real p;
+      dump_t d;
+      real u[9];
+      int model_case;
+      real model_tau;
+      real got;
+      real error;
+      int first_result;
+      p = -(n + 1) / 4.0 + 0.0037 + index * step;
+      first_result = results.size();
+      amplitude = 2.0 ** 20 + $urandom_range(0, 1 << 18);
+      phase = $urandom_range(0, 65535) / 65536.0;
+      d = make_dump(20 + n, 1, point, n, 1, 0, 1'b1);
+      d.trk.loop.eps = 6'd2;
+      u = '{default: 0.0};
+      for (int tap = 4 - n; tap <= 4 + n; tap++) begin
+        real value;
+        value = amplitude * shape((tap - 4) / 4.0 - p, kind);
+        d.corr[tap].i = acc_t'($rtoi(value * $cos(2.0 * Pi * phase)));
+        d.corr[tap].q = acc_t'($rtoi(value * $sin(2.0 * Pi * phase)));
+        u[tap] = $sqrt(real'(d.corr[tap].i) ** 2 + real'(d.corr[tap].q) ** 2);
+      end
+      model_code(u, n, 2, model_case, model_tau);
+      send(d, 20);
+      wait_results(first_result + 1);
+      if (results.size() > first_result) begin
+        disc_out_t r;
+        r = results[first_result];
+        got = real'(r.code_err) / 4096.0;
+        error = got - model_tau;
+        if (error < 0) error = -error;
+        if (p > -n / 4.0 && p < n / 4.0 && error > worst_error) worst_error = error;
+        check(r.code_case == 4'(model_case), $sformatf(
+              "shape %0d N %0d p %f: case %0d, expected %0d", kind, n, p, r.code_case, model_case));
+        check(error <= 0.002, $sformatf(
+              "shape %0d N %0d p %f: code %f, expected %f", kind, n, p, got, model_tau));
+        check(model_tau == 0.0 || (got > 0) == (p > 0), $sformatf(
+              "shape %0d N %0d p %f: code %f has the wrong sign", kind, n, p, got));
+      end
+      point++;
+      sweep_points++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    repeat (5) @(negedge clk);
+    check(!div_req_ready && !out_valid, "ready and valid low in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    test_cordic();
+
+    fork
+      divider_traffic(150);
+      begin
+        test_intervals();
+        test_data_channel();
+        test_restarts();
+        test_overrun();
+      end
+    join
+    $display("divider: %0d requests checked", div_checked);
+
+    random_ready = 1'b1;
+    fork
+      begin
+        for (int kind = 0; kind < 2; kind++) begin
+          for (int n = 2; n <= 4; n++) test_code_sweep(kind, n);
+        end
+        div_stop = 1'b1;
+      end
+      divider_traffic(100000);
+    join
+    $display("code sweep: %0d points, worst error %f chip inside +-N/4", sweep_points, worst_error);
+    $display("divider: %0d requests checked", div_checked);
+
+    idle(100);
+    check(quotients.size() == 0, "spare divider responses");
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(longint'(HalfPeriod) * 2 * 4000000);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

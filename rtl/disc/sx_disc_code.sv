@@ -52,6 +52,7 @@ module sx_disc_code
     StDiff,
     StRequest,
     StWait,
+    StClamp,
     StTau,
     StRound
   } state_e;
@@ -70,6 +71,29 @@ module sx_disc_code
     return index < 4'(NumTaps) ? env[index] : '0;
   endfunction
 
+  // Taps that the table compares, picked from the peak's position
+  logic [3:0] left_in;
+  logic [3:0] right_in;
+  logic on_right_in;
+  env_t env_up;
+  env_t env_down;
+  env_t env_right;
+  env_t env_right_inner;
+  env_t env_left;
+  env_t env_left_inner;
+  env_t env_test;
+
+  assign left_in         = 4'd4 - 4'(n_in);
+  assign right_in        = 4'd4 + 4'(n_in);
+  assign on_right_in     = peak_tap_i >= right_in - 4'd1;
+  assign env_up          = tap(env_i, peak_tap_i + 4'd1);
+  assign env_down        = tap(env_i, peak_tap_i - 4'd1);
+  assign env_right       = tap(env_i, right_in);
+  assign env_right_inner = tap(env_i, right_in - 4'd2);
+  assign env_left        = tap(env_i, left_in);
+  assign env_left_inner  = tap(env_i, left_in + 4'd2);
+  assign env_test        = on_right_in ? tap(env_i, right_in - 4'd4) : tap(env_i, left_in + 4'd4);
+
   // Side of the peak, the eps product and the comparisons of the table
   logic on_right_q;
   logic on_left_q;
@@ -84,35 +108,19 @@ module sx_disc_code
 
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && start_i) begin
-      logic [3:0] left;
-      logic [3:0] right;
-      logic [3:0] up;
-      logic [3:0] down;
-      left = 4'd4 - 4'(n_in);
-      right = 4'd4 + 4'(n_in);
-      up = peak_tap_i + 4'd1;
-      down = peak_tap_i - 4'd1;
       n_q <= n_in;
-      left_q <= left;
-      right_q <= right;
-      on_right_q <= peak_tap_i >= right - 4'd1;
-      on_left_q <= peak_tap_i <= left + 4'd1;
+      left_q <= left_in;
+      right_q <= right_in;
+      on_right_q <= on_right_in;
+      on_left_q <= peak_tap_i <= left_in + 4'd1;
       all_zero_q <= peak_i == '0;
-      test_q <= peak_tap_i >= right - 4'd1 ? tap(env_i, right - 4'd4) : tap(env_i, left + 4'd4);
+      test_q <= env_test;
       eps_peak_q <= (UW + 6)'(eps_i) * (UW + 6)'(peak_i);
-      right_wins_q <= tap(env_i, right) > tap(env_i, right - 4'd2);
-      left_wins_q <= tap(env_i, left) > tap(env_i, left + 4'd2);
-      inner_right_q <= tap(
-          env_i, up
-      ) > tap(
-          env_i, down
-      ) || (tap(
-          env_i, up
-      ) == tap(
-          env_i, down
-      ) && peak_tap_i < 4'(Prompt));
-      edge_sum_right_q <= node_t'(tap(env_i, right - 4'd2)) + node_t'(tap(env_i, right));
-      edge_sum_left_q <= node_t'(tap(env_i, left + 4'd2)) + node_t'(tap(env_i, left));
+      right_wins_q <= env_right > env_right_inner;
+      left_wins_q <= env_left > env_left_inner;
+      inner_right_q <= env_up > env_down || (env_up == env_down && peak_tap_i < 4'(Prompt));
+      edge_sum_right_q <= node_t'(env_right_inner) + node_t'(env_right);
+      edge_sum_left_q <= node_t'(env_left_inner) + node_t'(env_left);
     end
   end
 
@@ -123,6 +131,11 @@ module sx_disc_code
   logic virtual_left_q;
   logic outer_q;
   node_t virtual_node_q;
+  env_t env_next_right;
+  env_t env_next_left;
+
+  assign env_next_right = tap(env_i, right_q - 4'd1);
+  assign env_next_left  = tap(env_i, left_q + 4'd1);
 
   always_ff @(posedge clk_i) begin
     if (state_q == StSide) begin
@@ -160,11 +173,8 @@ module sx_disc_code
         case_q <= inner_right_q ? 4'd5 : 4'd6;
         low_q  <= inner_right_q ? peak_tap_i : peak_tap_i - 4'd1;
       end
-      virtual_node_q <= on_right_q ? edge_sum_right_q - node_t'(tap(
-          env_i, right_q - 4'd1
-      )) : edge_sum_left_q - node_t'(tap(
-          env_i, left_q + 4'd1
-      ));
+      virtual_node_q <= on_right_q ? edge_sum_right_q - node_t'(env_next_right) :
+          edge_sum_left_q - node_t'(env_next_left);
     end
   end
 
@@ -237,22 +247,29 @@ module sx_disc_code
     end
   end
 
-  // Estimate in 2^-16 chip
+  // Clamp, then the estimate in 2^-16 chip
+  tau_t fraction_q;
+  tau_t outer_tau_q;
   tau_t tau_q;
-  tau_t fraction;
   tau_t outer_ratio;
+  tau_t middle;
 
-  assign fraction = quot_q > DivQuotW'(EighthChip) ? tau_t'(EighthChip) : tau_t'(quot_q);
-  assign outer_ratio = quot_q > DivQuotW'(1 << OuterShift) ? tau_t'(1 << OuterShift) : tau_t'(quot_q);
+  assign outer_ratio = quot_q > DivQuotW'(1 << OuterShift) ? tau_t'(1 << OuterShift) :
+      tau_t'(quot_q);
+  assign middle = tau_t'(2 * int'(low_q) - 7) <<< 13;
 
   always_ff @(posedge clk_i) begin
+    if (state_q == StClamp) begin
+      fraction_q  <= quot_q > DivQuotW'(EighthChip) ? tau_t'(EighthChip) : tau_t'(quot_q);
+      outer_tau_q <= outer_ratio * tau_t'(n_q);
+    end
     if (state_q == StTau) begin
       if (all_zero_q) begin
         tau_q <= '0;
       end else if (outer_q) begin
-        tau_q <= outer_ratio * tau_t'(n_q);
+        tau_q <= case_q == 4'd10 ? -outer_tau_q : outer_tau_q;
       end else begin
-        tau_q <= (tau_t'(2 * int'(low_q) - 7) <<< 13) + (negative_q ? -fraction : fraction);
+        tau_q <= negative_q ? middle - fraction_q : middle + fraction_q;
       end
     end
   end
@@ -276,7 +293,7 @@ module sx_disc_code
         StDiff:  state_q <= StRequest;
         StRequest: begin
           if (!need_divide_q) begin
-            state_q <= StTau;
+            state_q <= StClamp;
           end else if (!req_valid_q) begin
             req_valid_q <= 1'b1;
           end else if (div_req_ready_i) begin
@@ -284,12 +301,11 @@ module sx_disc_code
             state_q     <= StWait;
           end
         end
-        StWait:  if (div_rsp_valid_i) state_q <= StTau;
+        StWait:  if (div_rsp_valid_i) state_q <= StClamp;
+        StClamp: state_q <= StTau;
         StTau:   state_q <= StRound;
         StRound: begin
-          tau_t signed_tau;
-          signed_tau = case_q == 4'd10 ? -tau_q : tau_q;
-          code_err_o  <= 16'((signed_tau + tau_t'(8)) >>> 4);
+          code_err_o  <= 16'((tau_q + tau_t'(8)) >>> 4);
           code_case_o <= case_q;
           done_o      <= 1'b1;
           state_q     <= StIdle;

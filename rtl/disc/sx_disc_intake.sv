@@ -45,6 +45,7 @@ module sx_disc_intake
     StMod,
     StRead,
     StCheck,
+    StDecide,
     StWrite
   } state_e;
 
@@ -112,10 +113,11 @@ module sx_disc_intake
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      StIdle:  if (fifo_out_valid) state_d = StMod;
-      StMod:   if (mod_count_q == ModCountW'(ModCycles - 1)) state_d = StRead;
-      StRead:  state_d = StCheck;
-      StCheck: state_d = StWrite;
+      StIdle: if (fifo_out_valid) state_d = StMod;
+      StMod: if (mod_count_q == ModCountW'(ModCycles - 1)) state_d = StRead;
+      StRead: state_d = StCheck;
+      StCheck: state_d = StDecide;
+      StDecide: state_d = StWrite;
       StWrite: state_d = StIdle;
       default: state_d = StIdle;
     endcase
@@ -157,7 +159,7 @@ module sx_disc_intake
   coh_entry_t ram_wr_data;
   logic upd_rd_allowed;
 
-  assign upd_rd_allowed = state_q != StRead && state_q != StCheck && state_q != StWrite;
+  assign upd_rd_allowed = state_q == StIdle || state_q == StMod;
   assign upd_rd_ready_o = upd_rd_allowed;
   assign ram_rd_en      = state_q == StRead || (upd_rd_valid_i && upd_rd_allowed);
   assign ram_rd_addr    = state_q == StRead ? work_addr : upd_rd_addr_i;
@@ -176,29 +178,36 @@ module sx_disc_intake
       .wr_data_i(ram_wr_data)
   );
 
-  // Interval decision on the entry read in StRead
+  // Interval decision on the entry read in StRead, over two cycles
   coh_entry_t stored;
-  logic [EpochW-1:0] since_start;
+  logic [EpochW-1:0] since_start_q;
+  logic same_gen_q;
   logic continues_q;
   logic starts_q;
   logic finishes_q;
 
-  assign stored      = coh_entry_t'(ram_rd_data);
-  assign since_start = work.epoch - stored.start_epoch;
+  assign stored = coh_entry_t'(ram_rd_data);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCheck) begin
+      since_start_q <= work.epoch - stored.start_epoch;
+      same_gen_q    <= open_q[chan] && stored.gen == work.gen;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       continues_q <= 1'b0;
       starts_q    <= 1'b0;
       finishes_q  <= 1'b0;
-    end else if (state_q == StCheck) begin
+    end else if (state_q == StDecide) begin
       logic continues;
       logic starts;
-      continues = open_q[chan] && stored.gen == work.gen && since_start < EpochW'(interval);
+      continues = same_gen_q && since_start_q < EpochW'(interval);
       starts = !continues && rem_q == work.trk.coh_offset;
       continues_q <= continues;
       starts_q <= starts;
-      finishes_q <= continues ? since_start == EpochW'(interval - 1'b1) :
+      finishes_q <= continues ? since_start_q == EpochW'(interval - 1'b1) :
           starts && interval == 6'd1;
     end
   end
@@ -314,7 +323,7 @@ module sx_disc_intake
   `SX_ASSERT(PopOnlyHead, fifo_pop |-> fifo_out_valid)
   `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
   `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
-  `SX_ASSERT(EntryHeldWhileDeciding, state_q == StWrite |-> !$past(ram_rd_en))
+  `SX_ASSERT(EntryHeld, state_q == StDecide || state_q == StWrite |-> !$past(ram_rd_en))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
 
 endmodule

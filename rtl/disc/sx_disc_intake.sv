@@ -35,7 +35,6 @@ module sx_disc_intake
   localparam int unsigned ModBitsPerCycle = 4;
   localparam int unsigned ModCycles = EpochW / ModBitsPerCycle;
   localparam int unsigned ModCountW = $clog2(ModCycles);
-  localparam int unsigned DumpW = $bits(dump_t);
   localparam int unsigned EntryW = $bits(coh_entry_t);
 
   `SX_ASSERT_STATIC(WholeNibbles, EpochW % ModBitsPerCycle == 0)
@@ -49,40 +48,49 @@ module sx_disc_intake
     StWrite
   } state_e;
 
-  // Dump FIFO
+  // Two dump slots. Their ready comes from the count alone, so a dump in the
+  // first cycle after reset is taken, and one during reset changes nothing.
   logic fifo_in_valid;
-  logic fifo_in_ready;
-  logic fifo_out_valid;
   logic fifo_pop;
+  logic fifo_out_valid;
+  logic dump_taken;
+  logic dump_lost;
+  logic [1:0] slot_count_q;
+  logic write_slot_q;
+  logic read_slot_q;
+  dump_t slot_q[2];
   // The span flag, the skipped count and the raw-record flag are the port's
   // verilator lint_off UNUSEDSIGNAL
   dump_t work;
   // verilator lint_on UNUSEDSIGNAL
-  logic [DumpW-1:0] work_bits;
-  logic dump_lost;
 
-  assign fifo_in_valid = dump_valid_i && enabled_i[dump_i.chan];
-  assign dump_lost     = fifo_in_valid && !fifo_in_ready;
-  assign work          = dump_t'(work_bits);
+  assign fifo_in_valid  = dump_valid_i && enabled_i[dump_i.chan];
+  assign dump_taken     = fifo_in_valid && slot_count_q != 2'd2;
+  assign dump_lost      = fifo_in_valid && slot_count_q == 2'd2;
+  assign fifo_out_valid = slot_count_q != 2'd0;
+  assign work           = slot_q[read_slot_q];
 
-  // The FIFO's ready already says full
-  // verilator lint_off PINCONNECTEMPTY
-  sx_fifo #(
-      .Width(DumpW),
-      .Depth(2)
-  ) u_dump_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fifo_in_valid),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  (dump_i),
-      .out_valid_o(fifo_out_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (work_bits),
-      .count_o    ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q <= '0;
+      write_slot_q <= 1'b0;
+      read_slot_q  <= 1'b0;
+    end else begin
+      slot_count_q <= slot_count_q + 2'(dump_taken) - 2'(fifo_pop);
+      if (dump_taken) begin
+        write_slot_q <= !write_slot_q;
+      end
+      if (fifo_pop) begin
+        read_slot_q <= !read_slot_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dump_taken) begin
+      slot_q[write_slot_q] <= dump_i;
+    end
+  end
 
   // Sequencer
   state_e state_q;
@@ -321,6 +329,7 @@ module sx_disc_intake
   `SX_ASSERT_KNOWN(OverrunKnown, overrun_o)
   `SX_ASSERT(RemainderBelowLength, state_q == StMod |-> 6'(rem_q) < interval)
   `SX_ASSERT(PopOnlyHead, fifo_pop |-> fifo_out_valid)
+  `SX_ASSERT(SlotCountInRange, slot_count_q <= 2'd2)
   `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
   `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
   `SX_ASSERT(EntryHeld, state_q == StDecide || state_q == StWrite |-> !$past(ram_rd_en))

@@ -632,6 +632,153 @@ module tb_disc_unit;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Aligned burst at the engine's pace: 95 channels, K = 4, eight rounds
+
+  localparam int BurstChannels = 95;
+  localparam int BurstFirst = 30;
+  localparam int BurstRounds = 8;
+
+  longint result_time[$];
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) result_time.push_back(cycle);
+  end
+
+  task automatic test_burst();
+    sums_t sums[BurstChannels][2];
+    int first_result;
+    int first_overruns;
+    int first_time;
+    longint span;
+    first_result = results.size();
+    first_overruns = overruns;
+    first_time = result_time.size();
+    for (int round = 0; round < BurstRounds; round++) begin
+      for (int index = 0; index < BurstChannels; index++) begin
+        dump_t d;
+        int interval;
+        interval = round / 4;
+        if (round % 4 == 0) sums[index][interval] = '{default: '0};
+        d = make_dump(BurstFirst + index, 1, 100 + round, 2, 4, 0, 1'b1);
+        for (int tap = 2; tap <= 6; tap++) begin
+          d.corr[tap].i = acc_t'($urandom_range(0, 1 << 22) - (1 << 21));
+          d.corr[tap].q = acc_t'($urandom_range(0, 1 << 22) - (1 << 21));
+          sums[index][interval].i[tap] += longint'(d.corr[tap].i);
+          sums[index][interval].q[tap] += longint'(d.corr[tap].q);
+        end
+        @(negedge clk);
+        dump_valid = 1'b1;
+        dump = d;
+        @(negedge clk);
+        dump_valid = 1'b0;
+        repeat (VisitCycles - 2) @(negedge clk);
+      end
+    end
+    wait_results(first_result + 2 * BurstChannels);
+    idle(200);
+    check(overruns == first_overruns, "burst: overrun at the engine's pace");
+    check(results.size() == first_result + 2 * BurstChannels, "burst: result count");
+    for (
+        int index = 0; index < 2 * BurstChannels && first_result + index < results.size(); index++
+    ) begin
+      disc_out_t r;
+      int channel;
+      r = results[first_result+index];
+      channel = index % BurstChannels;
+      check(
+          r.chan == chan_t'(BurstFirst + channel) && r.epoch == 32'(100 + 4 * (index /
+                                                                                 BurstChannels)),
+          $sformatf("burst: result %0d is channel %0d epoch %0d", index, r.chan, r.epoch));
+      check(
+          longint'(r.prompt_i) == sums[channel][index/BurstChannels].i[4] &&
+                longint'(r.prompt_q) == sums[channel][index/BurstChannels].q[4],
+          $sformatf("burst: prompt sums of result %0d", index));
+    end
+    if (result_time.size() >= first_time + BurstChannels) begin
+      span = result_time[first_time+BurstChannels-1] - result_time[first_time];
+      $display("burst: %0d intervals updated in %0d cycles, %0d per interval", BurstChannels, span,
+               span / (BurstChannels - 1));
+      check(span / (BurstChannels - 1) < 1000, "burst: update slower than 1,000 cycles");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Core reset in mid-traffic, then a dump and a divide in the first cycle
+  // after it
+
+  task automatic test_reset();
+    int first_result;
+    dump_t d;
+    logic [DivQuotW-1:0] got;
+    int waited;
+    for (int index = 0; index < 6; index++) begin
+      d = make_dump(40 + index, 1, 0, 2, 1, 0, 1'b1);
+      d.corr[4].i = 24'sd1000;
+      @(negedge clk);
+      dump_valid = 1'b1;
+      dump = d;
+      @(negedge clk);
+      dump_valid = 1'b0;
+      repeat (20) @(negedge clk);
+    end
+    @(negedge clk);
+    div_req_valid = 1'b1;
+    div_req.num   = 48'd1000;
+    div_req.den   = 32'd3;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b0;
+    div_req_valid = 1'b0;
+    d = make_dump(50, 1, 0, 2, 1, 0, 1'b1);
+    dump_valid = 1'b1;
+    dump = d;
+    repeat (3) begin
+      @(posedge clk);
+      check(!out_valid && !div_req_ready && !div_rsp_valid && !overrun,
+            "reset: outputs quiet in reset");
+    end
+    @(negedge clk);
+    dump_valid = 1'b0;
+    results.delete();
+    quotients.delete();
+    rst_n = 1'b1;
+
+    // First cycle after reset
+    d = make_dump(51, 2, 7, 2, 1, 0, 1'b1);
+    d.corr[4].i = 24'sd4321;
+    d.corr[4].q = -24'sd1234;
+    dump_valid = 1'b1;
+    dump = d;
+    div_req_valid = 1'b1;
+    div_req.num = 48'd1000000;
+    div_req.den = 32'd7;
+    @(negedge clk);
+    dump_valid = 1'b0;
+    while (!div_req_ready) @(negedge clk);
+    @(negedge clk);
+    div_req_valid = 1'b0;
+    waited = 0;
+    while ((quotients.size() == 0 || results.size() == 0) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(quotients.size() == 1, "reset: one divider response after reset");
+    if (quotients.size() != 0) begin
+      got = quotients.pop_front();
+      check(got == 32'd142857, $sformatf("reset: quotient %0d after reset", got));
+    end
+    idle(200);
+    check(results.size() == 1, $sformatf(
+          "reset: %0d results after reset, expected 1", results.size()));
+    if (results.size() != 0) begin
+      first_result = 0;
+      check(
+          results[first_result].chan == 51 && results[first_result].prompt_i == 4321 &&
+                results[first_result].prompt_q == -1234 && results[first_result].first,
+          "reset: the dump in the first cycle after reset");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Code discriminator sweep against the method in real arithmetic
 
   int  sweep_points = 0;
@@ -709,6 +856,9 @@ module tb_disc_unit;
       end
     join
     $display("divider: %0d requests checked", div_checked);
+
+    test_burst();
+    test_reset();
 
     random_ready = 1'b1;
     fork

@@ -35,11 +35,12 @@ overrun_o          out  1                   one-cycle strobe when a dump or inte
 
 All ports belong to ``clk_i``. The result port follows the usual valid and
 ready rules: ``out_o`` holds still while ``out_valid_o`` is high and
-``out_ready_i`` is low. ``out_valid_o`` and ``div_req_ready_o`` are low during
-reset and in the first cycle after it. The loop engine must take
-``div_rsp_valid_o`` whenever it comes, since the response has no ready. It
-gets exactly one response per accepted request, in request order, and never
-has more than one request in flight.
+``out_ready_i`` is low. ``out_valid_o``, ``div_req_ready_o``,
+``div_rsp_valid_o`` and ``overrun_o`` are low during reset. A dump during
+reset is ignored, and a dump in the first cycle after it is taken. The loop
+engine must take ``div_rsp_valid_o`` whenever it comes, since the response
+has no ready. It gets exactly one response per accepted request, in request
+order, and never has more than one request in flight.
 
 Intake
 ------
@@ -50,10 +51,11 @@ accumulates while the other may hold a finished interval that waits for the
 update stage. Per-channel flops say which entry accumulates, whether an
 interval is open and whether a finished one is pending.
 
-Dumps enter a two-entry FIFO and are taken one at a time. The intake spends 14
+Dumps enter two slots and are taken one at a time. The intake spends 13
 cycles on a dump: eight to reduce the epoch count modulo ``K``, then a read,
-the ten additions and a write, so it keeps up with one dump per visit (36
-cycles) with room to spare.
+two cycles to decide, and the ten additions with the write. So it keeps up
+with one dump per visit (36 cycles) with room to spare, and the slots absorb
+dumps that come closer together.
 
 Interval rules
 ~~~~~~~~~~~~~~
@@ -74,11 +76,11 @@ generation ``g`` is handled as follows:
 An offset of ``K`` or more never matches, so such a channel never produces a
 result. A finished interval is queued for the update stage unless the
 channel's other entry still holds an unprocessed interval. In that case the
-new interval is dropped and ``overrun_o`` pulses. A dump that finds the intake
-FIFO full is dropped, ``overrun_o`` pulses, and the channel's open interval
-becomes invalid. A falling ``enabled_i`` bit closes the channel's open
-interval and forgets its previous prompt, so the next result after an enable
-has ``first`` set.
+new interval is dropped and ``overrun_o`` pulses. A dump that finds both slots
+taken is dropped, ``overrun_o`` pulses, and the channel's open interval
+becomes invalid if a later dump continues it. A falling ``enabled_i`` bit
+closes the channel's open interval and forgets its previous prompt, so the
+next result after an enable has ``first`` set.
 
 An interval is invalid when any of its dumps has ``invalid`` set, when
 ``taps_n`` differs between its dumps, or when one of its dumps was lost.
@@ -91,17 +93,20 @@ Update stage
 ------------
 
 The update stage takes one queued interval at a time, oldest first. It needs
-about 110 cycles per interval when the divider is free and at most 150 when
-the loop engine's divide is in progress, so a burst of 95 intervals in one
-round clears in under 15,000 cycles. The queue holds all 128 channels, and the
-sums stay in their RAM entry until the update stage has read them, so a slow
-loop engine delays results but never loses them.
+72 cycles per interval when the divider is free and 33 more when it has to
+wait for a divide of the loop engine, so a burst of 95 intervals in one round
+clears in 7,000 to 10,000 cycles while the loop engine keeps up. The queue
+holds all 128 channels, and the sums stay in their RAM entry until the update
+stage has read them. A slow loop engine therefore delays results, and loses
+one only when a channel's next interval finishes before its previous one has
+been taken.
 
 Tap envelopes and prompt phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 For ``N = taps_n`` the taps ``j = 4 - N .. 4 + N`` are used, tap ``j`` being
-at ``(j - 4) / 4`` chip. ``U_j`` is the CORDIC magnitude of tap ``j``'s sums.
+at ``(j - 4) / 4`` chip. A ``taps_n`` outside 2 to 4 is treated as the nearer
+of the two limits. ``U_j`` is the CORDIC magnitude of tap ``j``'s sums.
 It carries the CORDIC gain ``G = 1.6467602581`` and is 30 bits wide. Because
 every use of ``U_j`` below is a ratio, the gain cancels, and only the output
 ``peak_env`` is corrected:
@@ -247,15 +252,14 @@ The envelope arithmetic is exact integer arithmetic up to the divide. For the
 fit, the shared divider computes ``q = floor(|V2 - V1| * 2^15 / D)`` when
 ``D > 0``, and ``f = min(q, 2^13)`` in 2^-16 chip (``f = 2^13`` when
 ``D <= 0``). For cases 1 and 10 it computes
-``q = floor(|U_a - U_b| * 2^16 / U_max)`` and ``tau = ±N q`` in 2^-16 chip.
-The estimate in 2^-16 chip is rounded to ``code_err`` in 2^-12 chip by
-``floor((tau + 8) / 16)``. Rounding and the divide add less than 0.0002 chip
-to the error, and the CORDIC magnitude adds a relative error below
-``18 / (16 U_j)`` plus 2^-34, which is below 0.0005 chip for taps whose sums
-exceed 2^12. A model that uses exact magnitudes agrees with ``code_err`` to
-0.001 chip away from the decision boundaries of the case table. On a
-boundary itself both sides of the decision are valid, so a bit-exact check
-needs the CORDIC below.
+``q = floor(|U_a - U_b| * 2^16 / U_max)``, at most 2^16, and
+``tau = ±N q`` in 2^-16 chip. The estimate is rounded to ``code_err`` in
+2^-12 chip by ``floor((tau + 8) / 16)``, so rounding and the divide add less
+than 0.0002 chip. The CORDIC magnitude is within 6 units plus 10^-5 of
+``G`` times the exact magnitude. With peak sums of 2^20, a model that uses
+exact magnitudes agrees with ``code_err`` to 0.0002 chip, except for a peak
+that sits within about 10^-5 chip of a decision boundary of the table, where
+either decision is correct and a bit-exact check needs the CORDIC below.
 
 Frequency discriminator
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -305,10 +309,9 @@ freq_err       16 bits signed   2^-16 cycle per interval
 =============  ===============  ========================================================
 
 A positive ``code_err`` means the correlation peak lies at a positive tap
-offset, that is the incoming code is late relative to the prompt, so the
-code loop advances the replica. The code, phase and frequency results are
-computed for an invalid interval as well, and the loop engine decides what to
-do with them.
+offset, and the code loop advances the replica for it. The code, phase and
+frequency results are computed for an invalid interval as well, and the loop
+engine decides what to do with them.
 
 CORDIC
 ------
@@ -338,9 +341,11 @@ Divider
 ``sx_div`` divides a 48-bit unsigned numerator by a 32-bit unsigned divisor
 and returns ``floor(num / den)`` as 32 bits. A divisor of 0, or a quotient of
 2^32 or more, returns all ones. It is a restoring divider with one quotient
-bit per cycle, takes one request at a time and answers 34 cycles after it
-accepts it. ``sx_disc`` puts a round-robin arbiter in front of it between the
-update stage and the loop engine's port, and routes each response to the
+bit per cycle. It takes one request at a time and answers 33 cycles after the
+cycle that accepts it. Its ready is low during reset and rises in the first
+cycle after it. ``sx_disc`` puts an arbiter in front of it that alternates between the
+update stage and the loop engine's port when both are waiting, so a request
+waits for at most one divide of the other side. Each response goes to the
 requester that owns it.
 
 Timing
@@ -349,9 +354,9 @@ Timing
 ======================================  ===============================
 item                                    cycles
 ======================================  ===============================
-intake, per dump                        14
-update, per interval, divider free      about 110
-update, per interval, worst case        about 150
-divide                                  34 after acceptance
+intake, per dump                        13
+update, per interval, divider free      72
+update, waiting for one loop divide     105
+divide                                  33 after acceptance
 CORDIC latency                          20, one vector per cycle
 ======================================  ===============================

@@ -31,14 +31,20 @@ bench             scope
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
                   and the AXI4 manager under backpressure
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
+``disc_unit``     ``sx_disc`` with its own CORDIC and divider; CORDIC and divider
+                  against real and wide integer arithmetic, interval sums and
+                  alignment, restarts, overrun, an aligned burst of 95 channels,
+                  a reset in mid-traffic and a code sweep against the method in
+                  real arithmetic
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,
 ``ram``
 ================  ================================================================
 
-The ``sched`` and ``corr_prep`` benches were written by the designers of
-those units, and their expected values come from the reference model or from a
-reference in the bench written from :doc:`engine`. All other benches were
+The ``sched``, ``corr_prep`` and ``disc_unit`` benches were written by the
+designers of those units, and their expected values come from the reference
+model or from a reference in the bench written from :doc:`engine` or
+:doc:`disc`. All other benches were
 written without reading the RTL bodies.
 
 Top-level tests

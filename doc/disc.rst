@@ -197,20 +197,26 @@ in chips, is
 
 The weights are therefore constant: ``(0, -1, 1, 0)`` in the numerator and
 ``(-1, 1, 1, -1)`` in the denominator, and one divide gives the vertex. We
-clamp ``f`` to the interval, ``|f| <= 1/8`` chip, and a parabola that opens
-upwards (``D <= 0``) gives ``|f| = 1/8``. The estimate is
+clamp ``f`` to ``c = 1/8 - 2^-12`` chip, one output LSB inside the interval,
+and a parabola that opens upwards (``D <= 0``) gives ``|f| = c``. The
+estimate is
 
-``tau = (2k - 7) / 8 + sign(V2 - V1) * min(|V2 - V1| / (2D), 1/8)``
+``tau = (2k - 7) / 8 + sign(V2 - V1) * min(|V2 - V1| / (2D), c)``
 
 where ``[k, k + 1]`` is the interval and ``sign(0) = 0``.
 
 The fit overshoots on the cusp of a BOC correlation peak (on a straight-sided
 peak its vertex moves twice as fast as the peak), and the clamp then holds the
-estimate on the nearer tap. So for a peak within about a third of a tap
-spacing of a tap the estimate is that tap's position. Around zero this band
-is ±0.083 chip for BOC(1,1), ±0.071 chip for CBOC(6,1,1/11) and ±0.067 chip
-for TMBOC(6,1,4/33), and ``code_err`` is exactly 0 there. Outside the bands
-the estimate is never of the wrong sign.
+estimate next to the nearer tap. So for a peak within about a third of a tap
+spacing of a tap the estimate sits one LSB from that tap's position, on the
+side of the chosen interval. Around zero this band is ±0.083 chip for
+BOC(1,1), ±0.071 chip for CBOC(6,1,1/11) and ±0.067 chip for
+TMBOC(6,1,4/33), and ``code_err`` is +1 or -1 there. The interval is chosen
+by comparing the neighbours of the largest tap, which tells on which side of
+the tap the peak lies, so the sign stays correct inside the band. This is why
+the clamp stops one LSB short of the tap. Across ``±(N + 1)/4`` the sign of
+``code_err`` is then correct for the three shapes, and it is never 0 except
+for a peak exactly on the prompt or at the ends of the range.
 
 Cases 1 and 10
 ~~~~~~~~~~~~~~
@@ -250,8 +256,8 @@ Fixed point
 
 The envelope arithmetic is exact integer arithmetic up to the divide. For the
 fit, the shared divider computes ``q = floor(|V2 - V1| * 2^15 / D)`` when
-``D > 0``, and ``f = min(q, 2^13)`` in 2^-16 chip (``f = 2^13`` when
-``D <= 0``). For cases 1 and 10 it computes
+``D > 0``, and ``f = min(q, 8176)`` in 2^-16 chip (``f = 8176`` when
+``D <= 0``, and 0 when ``V1 = V2``). For cases 1 and 10 it computes
 ``q = floor(|U_a - U_b| * 2^16 / U_max)``, at most 2^16, and
 ``tau = ±N q`` in 2^-16 chip. The estimate is rounded to ``code_err`` in
 2^-12 chip by ``floor((tau + 8) / 16)``, so rounding and the divide add less

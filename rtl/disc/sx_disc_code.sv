@@ -34,7 +34,9 @@ module sx_disc_code
   localparam int unsigned NodeW = UW + 2;
   localparam int unsigned SumW = UW + 4;
   localparam int unsigned TauW = 20;
-  localparam int unsigned EighthChip = 1 << 13;
+  // The vertex is kept one output LSB (2^-12 chip) inside the interval, so a
+  // peak held on a tap by the clamp still reports the side it lies on.
+  localparam int unsigned FitLimit = (1 << 13) - (1 << 4);
   localparam int unsigned FitShift = 15;
   localparam int unsigned OuterShift = 16;
 
@@ -260,7 +262,7 @@ module sx_disc_code
 
   always_ff @(posedge clk_i) begin
     if (state_q == StClamp) begin
-      fraction_q  <= quot_q > DivQuotW'(EighthChip) ? tau_t'(EighthChip) : tau_t'(quot_q);
+      fraction_q  <= quot_q > DivQuotW'(FitLimit) ? tau_t'(FitLimit) : tau_t'(quot_q);
       outer_tau_q <= outer_ratio * tau_t'(n_q);
     end
     if (state_q == StTau) begin

@@ -8,6 +8,7 @@ module tb_disc_unit;
   localparam int unsigned CordicTagW = 8;
   localparam real Pi = 3.14159265358979323846;
   localparam int unsigned Timeout = 20000;
+  localparam real FitLimit = 0.125 - 1.0 / 4096.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -203,9 +204,9 @@ module tb_disc_unit;
     end
     num = v[2] - v[1];
     den = v[1] + v[2] - v[0] - v[3];
-    if (den <= 0.0) fraction = num == 0.0 ? 0.0 : 0.125;
+    if (den <= 0.0) fraction = num == 0.0 ? 0.0 : FitLimit;
     else
-      fraction = (num < 0 ? -num : num) / (2.0 * den) > 0.125 ? 0.125 :
+      fraction = (num < 0 ? -num : num) / (2.0 * den) > FitLimit ? FitLimit :
         (num < 0 ? -num : num) / (2.0 * den);
     tau = (2.0 * low - 7.0) / 8.0 + (num < 0 ? -fraction : (num > 0 ? fraction : 0.0));
   endfunction
@@ -828,7 +829,7 @@ module tb_disc_unit;
               "shape %0d N %0d p %f: case %0d, expected %0d", kind, n, p, r.code_case, model_case));
         check(error <= 0.002, $sformatf(
               "shape %0d N %0d p %f: code %f, expected %f", kind, n, p, got, model_tau));
-        check(model_tau == 0.0 || (got > 0) == (p > 0), $sformatf(
+        check(r.code_err != 0 && (got > 0) == (p > 0), $sformatf(
               "shape %0d N %0d p %f: code %f has the wrong sign", kind, n, p, got));
       end
       point++;

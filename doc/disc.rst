@@ -215,8 +215,9 @@ TMBOC(6,1,4/33), and ``code_err`` is +1 or -1 there. The interval is chosen
 by comparing the neighbours of the largest tap, which tells on which side of
 the tap the peak lies, so the sign stays correct inside the band. This is why
 the clamp stops one LSB short of the tap. Across ``±(N + 1)/4`` the sign of
-``code_err`` is then correct for the three shapes, and it is never 0 except
-for a peak exactly on the prompt or at the ends of the range.
+``code_err`` is then correct for the three shapes. A peak exactly on the
+prompt gives -1, because the tie between its neighbours picks the left
+interval.
 
 Cases 1 and 10
 ~~~~~~~~~~~~~~

@@ -22,4 +22,58 @@ package sx_search_pkg;
     sample_index_t      snap_start;    // raw sample index of the snapshot's first sample
     logic [7:0]         capture;       // capture number of the snapshot searched
   } core_result_t;
+
+  // Job cost in grid steps of one bin, one 64-phase block and one millisecond
+  // (10,230 cycles). A capture costs 448 steps and refinement with the fine
+  // stage 32, so a maximal job costs 10,976 steps and is also the quantum unit.
+  localparam int unsigned CostW = 14;
+  localparam int unsigned CaptureCost = 448;
+  localparam int unsigned FinishCost = 32;
+  localparam int unsigned MaxJobCost = 41 * 32 * 8 + CaptureCost + FinishCost;
+  localparam int unsigned DeficitW = 24;
+
+  typedef logic [CostW-1:0] cost_t;
+  typedef logic signed [DeficitW-1:0] deficit_t;
+
+  // Slot states of the job queues
+  typedef enum logic [1:0] {
+    SlotFree    = 2'd0,
+    SlotQueued  = 2'd1,
+    SlotRunning = 2'd2,
+    SlotDropped = 2'd3
+  } slot_state_e;
+
+  // Hand-over command steps: save the seven words, write them, enable
+  localparam int unsigned HandoverWords = 7;
+  localparam int unsigned StepW = 5;
+  localparam logic [StepW-1:0] StepEnable = StepW'(2 * HandoverWords);
+  localparam logic [3:0] StepNone = 4'hF;
+
+  // Projected channel state written by a hand-over
+  typedef struct packed {
+    block_t                      start_block;
+    logic [ChipW-1:0]            init_chip;
+    logic [CodeFracW-1:0]        init_frac;
+    logic signed [CarrFreqW-1:0] carr_freq;
+    logic [CodeRateW-1:0]        code_rate;
+  } handover_t;
+
+  // Everything a search result record carries
+  typedef struct packed {
+    logic                   detected;
+    logic                   cancelled;
+    logic                   invalid_snap;
+    logic [SearchSlotW-1:0] slot;
+    logic                   client;
+    logic                   handover;
+    logic                   attempted;
+    logic                   fine_valid;
+    logic                   captured;
+    chan_t                  chan;
+    admit_e                 outcome;
+    logic [3:0]             refused_step;
+    core_result_t           core;
+    logic signed [31:0]     fine_hz;
+    handover_t              projected;
+  } search_rec_t;
 endpackage

@@ -1,0 +1,11 @@
+rtl/search/sx_search_pkg.sv
+rtl/search/sx_search_queue.sv
+rtl/search/sx_search_wdrr.sv
+rtl/search/sx_search_fine_div.sv
+rtl/search/sx_search_fine_sqrt.sv
+rtl/search/sx_search_fft.sv
+rtl/search/sx_search_fine.sv
+rtl/search/sx_search_handover_mul.sv
+rtl/search/sx_search_handover.sv
+rtl/search/sx_search_result.sv
+rtl/search/sx_search.sv

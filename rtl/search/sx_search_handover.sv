@@ -1,0 +1,430 @@
+// Hand-over of a detection to a tracking channel. We project the refined code
+// phase and carrier to a start block a fixed margin ahead of the sample
+// counter, with one iterative multiplier and one iterative divider for the
+// modulo. Then lane 2 of the command port saves the seven channel words,
+// writes the projected ones and enables the channel. A refused write or
+// enable puts the saved words back, so a refusal leaves the channel as it was.
+
+`include "sx_assert.svh"
+
+module sx_search_handover
+  import sx_pkg::*;
+  import sx_search_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  sample_index_t        count_i,
+    input  logic                 start_i,
+    input  logic                 abort_i,
+    input  srch_job_t            job_i,
+    input  logic                 client_i,
+    input  core_result_t         result_i,
+    input  logic                 fine_valid_i,
+    input  logic signed   [31:0] fine_hz_i,
+    output logic                 done_o,
+    output logic                 attempted_o,
+    output admit_e               outcome_o,
+    output logic          [ 3:0] refused_step_o,
+    output handover_t            projected_o,
+    output logic                 cmd_valid_o,
+    input  logic                 cmd_ready_i,
+    output cmd_t                 cmd_o,
+    input  logic                 rsp_valid_i,
+    input  rsp_t                 rsp_i
+);
+
+  // The channel starts 16 blocks (about 100 us) after the projection begins,
+  // which covers the commands with room to spare. A later start only costs a
+  // span advance in the engine, never a wrong phase.
+  localparam int unsigned MarginBlocks = 16;
+
+  // 2^56 / 40.92e6: 2^-8 Hz to carrier word units (2^-48 cycle per sample) after >> 16
+  localparam logic [30:0] FreqScale = 31'd1760938271;
+  // 2^56 / (256 * 1575.42e6): 2^-8 Hz to a 2^-32 code Doppler ratio after >> 24
+  localparam logic [17:0] CodeDopplerScale = 18'd178667;
+  localparam int unsigned MulA = 48;
+  localparam int unsigned MulB = 32;
+  localparam int unsigned ModNumW = 68;
+  localparam int unsigned ModDenW = 47;
+  localparam logic [CodeRateW-1:0] MaxCodeRate = CodeRateW'((1 << 27) - 1);
+
+  typedef enum logic [3:0] {
+    HoIdle,
+    HoSetup,
+    HoRatio,
+    HoRate,
+    HoFreq,
+    HoElapsed,
+    HoModulo,
+    HoSend,
+    HoWait,
+    HoDone
+  } ho_state_e;
+
+  ho_state_e state_q;
+  block_t block_q;
+  logic signed [33:0] freq_q8_q;
+  logic signed [33:0] offset_q8_q;
+  logic signed [49:0] elapsed_q;
+  logic [CodeRateW-1:0] code_rate_q;
+  logic signed [CarrFreqW-1:0] carr_freq_q;
+  logic signed [31:0] ratio_q;
+  logic [ChipW-1:0] chip_q;
+  logic [CodeFracW-1:0] frac_q;
+  logic [StepW-1:0] step_q;
+  logic [2:0] restore_q;
+  logic restoring_q;
+  logic stop_q;
+  logic attempted_q;
+  admit_e outcome_q;
+  logic [3:0] refused_q;
+  logic [HandoverWords-1:0][31:0] saved_q;
+  logic done_q;
+
+  logic mul_start;
+  logic [MulA-1:0] mul_a;
+  logic [MulB-1:0] mul_b;
+  logic mul_done;
+  logic [MulA+MulB-1:0] product;
+  logic mod_start;
+  logic mod_done;
+  logic unused_mod_busy;
+  logic [ModNumW-1:0] unused_quot;
+  logic [ModDenW-1:0] remainder;
+  logic [ModDenW-1:0] modulus;
+  logic [ModNumW-1:0] phase_num_q;
+  logic mul_started_q;
+  logic unused_fields;
+
+  chan_reg_e word;
+  logic [2:0] word_index;
+  logic [HandoverWords-1:0][31:0] new_words;
+
+  sx_search_handover_mul #(
+      .AW(MulA),
+      .BW(MulB)
+  ) u_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (mul_start),
+      .abort_i  (abort_i),
+      .a_i      (mul_a),
+      .b_i      (mul_b),
+      .done_o   (mul_done),
+      .product_o(product)
+  );
+
+  assign modulus = ModDenW'({job_i.code_len_m1} + 1'b1) << 32;
+
+  sx_search_fine_div #(
+      .NumW(ModNumW),
+      .DenW(ModDenW)
+  ) u_mod (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(mod_start),
+      .abort_i(abort_i),
+      .num_i  (phase_num_q),
+      .den_i  (modulus),
+      .busy_o (unused_mod_busy),
+      .done_o (mod_done),
+      .quot_o (unused_quot),
+      .rem_o  (remainder)
+  );
+
+  function automatic logic [33:0] magnitude34(logic signed [33:0] v);
+    return v < 0 ? 34'(-v) : 34'(v);
+  endfunction
+
+  // Multiplier operands per step
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    case (state_q)
+      HoRatio: begin
+        mul_a = MulA'(magnitude34(offset_q8_q));
+        mul_b = MulB'(CodeDopplerScale);
+      end
+      HoRate: begin
+        mul_a = MulA'(ratio_q < 0 ? 32'(-ratio_q) : 32'(ratio_q));
+        mul_b = job_i.code_rate;
+      end
+      HoFreq: begin
+        mul_a = MulA'(magnitude34(freq_q8_q));
+        mul_b = MulB'(FreqScale);
+      end
+      HoElapsed: begin
+        mul_a = MulA'(elapsed_q < 0 ? -elapsed_q : elapsed_q);
+        mul_b = code_rate_q;
+      end
+      default: ;
+    endcase
+  end
+
+  assign mul_start = !mul_started_q &&
+      (state_q == HoRatio || state_q == HoRate || state_q == HoFreq || state_q == HoElapsed);
+  assign mod_start = state_q == HoModulo && !mul_started_q;
+
+  // Command words
+  always_comb begin
+    new_words[0] = {4'b0, 12'b0, 2'b0, chip_q};
+    new_words[1] = frac_q;
+    new_words[2] = '0;
+    new_words[3] = block_q;
+    new_words[4] = carr_freq_q[31:0];
+    new_words[5] = {16'b0, carr_freq_q[CarrFreqW-1:32]};
+    new_words[6] = code_rate_q;
+  end
+
+  always_comb begin
+    if (step_q == StepEnable) begin
+      word_index = '0;
+    end else if (restoring_q) begin
+      word_index = restore_q;
+    end else if (step_q >= StepW'(HandoverWords)) begin
+      word_index = 3'(step_q - StepW'(HandoverWords));
+    end else begin
+      word_index = 3'(step_q);
+    end
+    case (word_index)
+      3'd0: word = RegInitCode;
+      3'd1: word = RegInitFrac;
+      3'd2: word = RegInitCarr;
+      3'd3: word = RegStart;
+      3'd4: word = RegFreqLo;
+      3'd5: word = RegFreqHi;
+      default: word = RegCodeRate;
+    endcase
+  end
+
+  always_comb begin
+    cmd_o.src = SrcSearch;
+    cmd_o.client = client_i;
+    cmd_o.chan = job_i.handover_chan;
+    cmd_o.word = word;
+    cmd_o.gen = '0;
+    cmd_o.data = '0;
+    if (restoring_q) begin
+      cmd_o.op   = word_index < 3'd4 ? OpCfgWrite : OpCtlWrite;
+      cmd_o.data = saved_q[word_index];
+    end else if (step_q == StepEnable) begin
+      cmd_o.op = OpEnable;
+    end else if (step_q >= StepW'(HandoverWords)) begin
+      cmd_o.op   = word_index < 3'd4 ? OpCfgWrite : OpCtlWrite;
+      cmd_o.data = new_words[word_index];
+    end else begin
+      cmd_o.op = word_index < 3'd4 ? OpCfgRead : OpCtlRead;
+    end
+  end
+
+  assign cmd_valid_o = state_q == HoSend;
+
+  // Sequencer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= HoIdle;
+      block_q       <= '0;
+      freq_q8_q     <= '0;
+      offset_q8_q   <= '0;
+      elapsed_q     <= '0;
+      code_rate_q   <= '0;
+      carr_freq_q   <= '0;
+      ratio_q       <= '0;
+      chip_q        <= '0;
+      frac_q        <= '0;
+      step_q        <= '0;
+      restore_q     <= '0;
+      restoring_q   <= 1'b0;
+      stop_q        <= 1'b0;
+      attempted_q   <= 1'b0;
+      outcome_q     <= AdmitAccepted;
+      refused_q     <= StepNone;
+      saved_q       <= '0;
+      done_q        <= 1'b0;
+      phase_num_q   <= '0;
+      mul_started_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      mul_started_q <= mul_start || mod_start ? 1'b1 : mul_started_q;
+
+      // A cancel before any command simply stops. Once commands have gone
+      // out, it stops after the one in flight and undoes the writes.
+      if (abort_i && (state_q == HoSend || state_q == HoWait)) begin
+        stop_q <= 1'b1;
+      end
+
+      if (abort_i && state_q != HoIdle && state_q != HoDone && state_q != HoSend &&
+          state_q != HoWait) begin
+        state_q <= HoDone;
+        mul_started_q <= 1'b0;
+      end else begin
+        case (state_q)
+          HoIdle: begin
+            if (start_i) begin
+              logic signed [33:0] total;
+              total = 34'(result_i.doppler) + (fine_valid_i ? 34'(fine_hz_i) : '0);
+              block_q       <= count_i[SampleCountW-1:8] + BlockW'(MarginBlocks);
+              freq_q8_q     <= total;
+              offset_q8_q   <= total - (34'(job_i.center_hz) <<< 8);
+              attempted_q   <= 1'b0;
+              outcome_q     <= AdmitAccepted;
+              refused_q     <= StepNone;
+              stop_q        <= 1'b0;
+              restoring_q   <= 1'b0;
+              mul_started_q <= 1'b0;
+              state_q       <= HoSetup;
+            end
+          end
+
+          // Time from the code phase to the start block in 2^-8 raw samples
+          HoSetup: begin
+            logic [SampleCountW-1:0] since;
+            since = {block_q, 8'b0} - result_i.snap_start;
+            elapsed_q <= $signed({2'b00, since, 8'b0}) - 50'($signed(result_i.code_phase) * 4);
+            state_q   <= HoRatio;
+          end
+
+          HoRatio: begin
+            if (mul_done) begin
+              logic signed [31:0] ratio;
+              ratio = 32'(product >> 24);
+              ratio_q <= offset_q8_q < 0 ? -ratio : ratio;
+              mul_started_q <= 1'b0;
+              state_q <= HoRate;
+            end
+          end
+
+          // Code rate with the code Doppler of the offset from the centre
+          HoRate: begin
+            if (mul_done) begin
+              logic signed [34:0] delta;
+              logic signed [34:0] rate;
+              delta = 35'(product >> 32);
+              rate  = 35'(job_i.code_rate) + (ratio_q < 0 ? -delta : delta);
+              if (rate < 0) begin
+                code_rate_q <= '0;
+              end else if (rate > 35'(MaxCodeRate)) begin
+                code_rate_q <= MaxCodeRate;
+              end else begin
+                code_rate_q <= CodeRateW'(rate);
+              end
+              mul_started_q <= 1'b0;
+              state_q <= HoFreq;
+            end
+          end
+
+          HoFreq: begin
+            if (mul_done) begin
+              logic signed [CarrFreqW-1:0] freq;
+              freq = CarrFreqW'(product >> 16);
+              carr_freq_q <= freq_q8_q < 0 ? -freq : freq;
+              mul_started_q <= 1'b0;
+              state_q <= HoElapsed;
+            end
+          end
+
+          HoElapsed: begin
+            if (mul_done) begin
+              phase_num_q <= ModNumW'(product >> 8);
+              mul_started_q <= 1'b0;
+              state_q <= HoModulo;
+            end
+          end
+
+          // A negative elapsed time counts back from the modulus
+          HoModulo: begin
+            if (mod_done) begin
+              logic [ModDenW-1:0] phase;
+              phase = elapsed_q < 0 && remainder != '0 ? modulus - remainder : remainder;
+              chip_q <= ChipW'(phase >> 32);
+              frac_q <= phase[CodeFracW-1:0];
+              mul_started_q <= 1'b0;
+              step_q <= '0;
+              attempted_q <= 1'b1;
+              state_q <= HoSend;
+            end
+          end
+
+          HoSend: begin
+            if (cmd_ready_i) begin
+              state_q <= HoWait;
+            end
+          end
+
+          HoWait: begin
+            if (rsp_valid_i) begin
+              if (restoring_q) begin
+                if (restore_q == 3'd0) begin
+                  restoring_q <= 1'b0;
+                  state_q <= HoDone;
+                end else begin
+                  restore_q <= restore_q - 1'b1;
+                  state_q   <= HoSend;
+                end
+              end else begin
+                logic accepted;
+                logic halt;
+                logic [3:0] written;
+                accepted = rsp_i.status == AdmitAccepted;
+                halt = !accepted || ((stop_q || abort_i) && step_q != StepEnable);
+                written = step_q < StepW'(HandoverWords) ? '0 :
+                  4'(step_q - StepW'(HandoverWords)) + 4'(accepted);
+                if (accepted && step_q < StepW'(HandoverWords)) begin
+                  saved_q[step_q[2:0]] <= rsp_i.data;
+                end
+                if (!accepted) begin
+                  outcome_q <= rsp_i.status;
+                  refused_q <= 4'(step_q);
+                end else if (halt) begin
+                  refused_q <= 4'(step_q + 1'b1);
+                end
+
+                // Undo every write made so far, newest first
+                if (halt && written != '0) begin
+                  restoring_q <= 1'b1;
+                  restore_q <= 3'(written - 1'b1);
+                  state_q <= HoSend;
+                end else if (halt || step_q == StepEnable) begin
+                  state_q <= HoDone;
+                end else begin
+                  step_q  <= step_q + 1'b1;
+                  state_q <= HoSend;
+                end
+              end
+            end
+          end
+
+          HoDone: begin
+            done_q  <= 1'b1;
+            state_q <= HoIdle;
+          end
+
+          default: state_q <= HoIdle;
+        endcase
+      end
+    end
+  end
+
+  assign unused_fields  = ^{count_i[7:0], job_i, result_i, rsp_i.src};
+  assign done_o         = done_q;
+  assign attempted_o    = attempted_q;
+  assign outcome_o      = outcome_q;
+  assign refused_step_o = refused_q;
+
+  always_comb begin
+    projected_o.start_block = block_q;
+    projected_o.init_chip   = chip_q;
+    projected_o.init_frac   = frac_q;
+    projected_o.carr_freq   = carr_freq_q;
+    projected_o.code_rate   = code_rate_q;
+  end
+
+  // Handshakes and invariants
+  `SX_ASSERT(CommandHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
+  `SX_ASSERT(NoResponseWhenIdle, rsp_valid_i |-> state_q == HoWait)
+  `SX_ASSERT(StartWhenIdle, start_i |-> state_q == HoIdle)
+  `SX_ASSERT(ChipInCode, state_q == HoSend |-> chip_q <= job_i.code_len_m1)
+  `SX_ASSERT_KNOWN(CommandValidKnown, cmd_valid_o)
+  `SX_ASSERT_KNOWN(DoneKnown, done_o)
+
+endmodule

@@ -1,0 +1,242 @@
+// Job queues of both clients, eight slots each. Submit takes the lowest free
+// slot, and an age matrix per client gives the oldest queued job as the head.
+// A cancelled queued job stays in its slot until its record has gone out, and
+// the running job keeps its slot until the top frees it.
+
+`include "sx_assert.svh"
+
+module sx_search_queue
+  import sx_pkg::*;
+  import sx_search_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         req_valid_i,
+    output logic                                         req_ready_o,
+    input  srch_req_t                                    req_i,
+    output logic                                         rsp_valid_o,
+    output srch_rsp_t                                    rsp_o,
+    output logic      [ NumClients-1:0][SearchSlots-1:0] queued_o,
+    output logic      [ NumClients-1:0]                  head_valid_o,
+    output logic      [ NumClients-1:0]                  head_more_o,
+    output logic      [ NumClients-1:0][SearchSlotW-1:0] head_slot_o,
+    output srch_job_t [ NumClients-1:0]                  head_job_o,
+    output cost_t     [ NumClients-1:0]                  head_cost_o,
+    input  logic                                         dispatch_i,
+    input  logic                                         dispatch_client_i,
+    input  logic                                         finish_i,
+    input  logic                                         finish_client_i,
+    input  logic      [SearchSlotW-1:0]                  finish_slot_i,
+    output logic                                         cancel_run_o,
+    output logic                                         drop_valid_o,
+    output logic                                         drop_client_o,
+    output logic      [SearchSlotW-1:0]                  drop_slot_o,
+    output srch_job_t                                    drop_job_o,
+    input  logic                                         drop_take_i
+);
+
+  localparam int unsigned BlockPhasesW = 6;
+
+  slot_state_e [NumClients-1:0][SearchSlots-1:0] state_q;
+  slot_state_e [NumClients-1:0][SearchSlots-1:0] state_d;
+  srch_job_t [NumClients-1:0][SearchSlots-1:0] job_q;
+  cost_t [NumClients-1:0][SearchSlots-1:0] cost_q;
+  logic [NumClients-1:0][SearchSlots-1:0][SearchSlots-1:0] older_q;
+  logic [NumClients-1:0][SearchSlots-1:0][SearchSlots-1:0] older_d;
+  logic ready_q;
+  logic rsp_valid_q;
+  srch_rsp_t rsp_q;
+  srch_rsp_t rsp_d;
+  logic cancel_run_d;
+  logic cancel_run_q;
+
+  logic accept;
+  logic [NumClients-1:0][SearchSlots-1:0] queued;
+  logic [NumClients-1:0][SearchSlots-1:0] free;
+  logic [NumClients-1:0][SearchSlots-1:0] is_head;
+  logic [SearchSlotW-1:0] free_slot;
+  logic free_found;
+  logic store;
+  cost_t new_cost;
+  logic [NumClients*SearchSlots-1:0] dropped;
+  logic [NumClients*SearchSlots-1:0] running;
+  logic [$clog2(NumClients * SearchSlots)-1:0] drop_index;
+
+  assign accept = req_valid_i && ready_q;
+
+  // Slot views
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      for (int s = 0; s < SearchSlots; s++) begin
+        queued[c][s] = state_q[c][s] == SlotQueued;
+        free[c][s] = state_q[c][s] == SlotFree;
+        queued_o[c][s] = !free[c][s];
+      end
+    end
+  end
+
+  // Oldest queued job of each client
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      head_valid_o[c] = 1'b0;
+      head_slot_o[c]  = '0;
+      for (int s = 0; s < SearchSlots; s++) begin
+        is_head[c][s] = queued[c][s];
+        for (int t = 0; t < SearchSlots; t++) begin
+          if (t != s && queued[c][t] && older_q[c][t][s]) begin
+            is_head[c][s] = 1'b0;
+          end
+        end
+      end
+      for (int s = SearchSlots - 1; s >= 0; s--) begin
+        if (is_head[c][s]) begin
+          head_valid_o[c] = 1'b1;
+          head_slot_o[c]  = SearchSlotW'(s);
+        end
+      end
+      head_more_o[c] = !$onehot0(queued[c]);
+      head_job_o[c]  = job_q[c][head_slot_o[c]];
+      head_cost_o[c] = cost_q[c][head_slot_o[c]];
+    end
+  end
+
+  // Lowest free slot of the requesting client
+  always_comb begin
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int s = SearchSlots - 1; s >= 0; s--) begin
+      if (free[req_i.client][s]) begin
+        free_found = 1'b1;
+        free_slot  = SearchSlotW'(s);
+      end
+    end
+  end
+
+  // Base cost of a new job
+  always_comb begin
+    logic [BlockPhasesW-1:0] block_count;
+    logic [6:0] bin_count;
+    logic [3:0] sum_count;
+    block_count = BlockPhasesW'(req_i.job.phases_m1[10:6]) + 1'b1;
+    bin_count = 7'(req_i.job.bins_m1) + 1'b1;
+    sum_count = 4'(req_i.job.noncoh_m1) + 1'b1;
+    new_cost = CostW'(bin_count * block_count * sum_count) + CostW'(FinishCost);
+  end
+
+  // Requests, dispatch and release
+  always_comb begin
+    logic dispatched_now;
+    state_d = state_q;
+    older_d = older_q;
+    rsp_d = '0;
+    cancel_run_d = 1'b0;
+    store = 1'b0;
+
+    if (dispatch_i) begin
+      state_d[dispatch_client_i][head_slot_o[dispatch_client_i]] = SlotRunning;
+    end
+    if (finish_i) begin
+      state_d[finish_client_i][finish_slot_i] = SlotFree;
+    end
+    if (drop_valid_o && drop_take_i) begin
+      state_d[drop_client_o][drop_slot_o] = SlotFree;
+    end
+
+    dispatched_now = dispatch_i && dispatch_client_i == req_i.client &&
+        head_slot_o[dispatch_client_i] == req_i.slot;
+
+    if (accept) begin
+      if (req_i.op == SrchSubmit) begin
+        if (free_found) begin
+          store = 1'b1;
+          state_d[req_i.client][free_slot] = SlotQueued;
+          rsp_d.status = JobAccepted;
+          rsp_d.slot = free_slot;
+          for (int t = 0; t < SearchSlots; t++) begin
+            older_d[req_i.client][free_slot][t] = 1'b0;
+            older_d[req_i.client][t][free_slot] = t != int'(free_slot);
+          end
+        end else begin
+          rsp_d.status = JobQueueFull;
+        end
+      end else begin
+        rsp_d.slot = req_i.slot;
+        if (state_q[req_i.client][req_i.slot] == SlotQueued && !dispatched_now) begin
+          state_d[req_i.client][req_i.slot] = SlotDropped;
+          rsp_d.status = JobAccepted;
+        end else if ((state_q[req_i.client][req_i.slot] == SlotRunning || dispatched_now) &&
+                     !(finish_i && finish_client_i == req_i.client &&
+                       finish_slot_i == req_i.slot)) begin
+          cancel_run_d = 1'b1;
+          rsp_d.status = JobAccepted;
+        end else begin
+          rsp_d.status = JobNoSuchJob;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumClients; c++) begin
+        for (int s = 0; s < SearchSlots; s++) begin
+          state_q[c][s] <= SlotFree;
+        end
+      end
+      older_q      <= '0;
+      ready_q      <= 1'b0;
+      rsp_valid_q  <= 1'b0;
+      rsp_q        <= '0;
+      cancel_run_q <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      older_q      <= older_d;
+      ready_q      <= 1'b1;
+      rsp_valid_q  <= accept;
+      rsp_q        <= rsp_d;
+      cancel_run_q <= cancel_run_d;
+    end
+  end
+
+  // Job storage
+  always_ff @(posedge clk_i) begin
+    if (store) begin
+      job_q[req_i.client][free_slot]  <= req_i.job;
+      cost_q[req_i.client][free_slot] <= new_cost;
+    end
+  end
+
+  // Cancelled queued jobs waiting for their record
+  always_comb begin
+    drop_valid_o = 1'b0;
+    drop_index   = '0;
+    for (int k = NumClients * SearchSlots - 1; k >= 0; k--) begin
+      dropped[k] = state_q[k/SearchSlots][k%SearchSlots] == SlotDropped;
+      running[k] = state_q[k/SearchSlots][k%SearchSlots] == SlotRunning;
+      if (dropped[k]) begin
+        drop_valid_o = 1'b1;
+        drop_index   = ($clog2(NumClients * SearchSlots))'(k);
+      end
+    end
+    drop_client_o = drop_index[SearchSlotW];
+    drop_slot_o   = drop_index[SearchSlotW-1:0];
+    drop_job_o    = job_q[drop_client_o][drop_slot_o];
+  end
+
+  assign req_ready_o  = ready_q;
+  assign rsp_valid_o  = rsp_valid_q;
+  assign rsp_o        = rsp_q;
+  assign cancel_run_o = cancel_run_q;
+
+  // Invariants
+  `SX_ASSERT(BinsInRange, accept && req_i.op == SrchSubmit |-> req_i.job.bins_m1 <= 6'd40)
+  `SX_ASSERT(DispatchHasHead, dispatch_i |-> head_valid_o[dispatch_client_i])
+  `SX_ASSERT(FinishRunning, finish_i |-> state_q[finish_client_i][finish_slot_i] == SlotRunning)
+  `SX_ASSERT(OneRunning, $onehot0(running))
+  `SX_ASSERT(ResponseFollowsRequest, accept |=> rsp_valid_o)
+  `SX_ASSERT(NoResponseWithoutRequest, !accept |=> !rsp_valid_o)
+  `SX_ASSERT_KNOWN(ReadyKnown, req_ready_o)
+  `SX_ASSERT_KNOWN(ResponseKnown, rsp_valid_o)
+  `SX_ASSERT_KNOWN(QueuedKnown, queued_o)
+
+endmodule

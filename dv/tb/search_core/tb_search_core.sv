@@ -87,11 +87,16 @@ module tb_search_core;
 
   // Code memory
   // Requests are taken on random cycles and answered in order after a random
-  // wait, as the engine's priority would delay them.
+  // wait, as the engine's priority would delay them. Now and then the port
+  // stays busy for 3,000 cycles, longer than the replica buffer lasts, so the
+  // passes have to stall.
   logic [CodeWordW-1:0] code_memory[CodeWords];
   longint response_due[$];
   logic [CodeWordW-1:0] response_data[$];
   longint last_due;
+  bit blackout;
+  int blackout_left;
+  longint stalls;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -100,6 +105,7 @@ module tb_search_core;
       response_due.delete();
       response_data.delete();
       last_due = 0;
+      blackout_left = 0;
     end else begin
       if (code_req_valid && code_req_ready) begin
         if (code_req_addr < CodeAddrW'(CodeBase) ||
@@ -111,7 +117,12 @@ module tb_search_core;
         response_due.push_back(last_due);
         response_data.push_back(code_memory[code_req_addr]);
       end
-      code_req_ready <= $urandom_range(0, 3) != 0;
+      if (blackout_left > 0) begin
+        blackout_left--;
+      end else if (blackout && $urandom_range(0, 19_999) == 0) begin
+        blackout_left = 3000;
+      end
+      code_req_ready <= blackout_left == 0 && $urandom_range(0, 3) != 0;
       code_rsp_valid <= 1'b0;
       if (response_due.size() != 0 && response_due[0] <= cycle) begin
         void'(response_due.pop_front());
@@ -119,6 +130,11 @@ module tb_search_core;
         code_rsp_rdata <= response_data.pop_front();
       end
     end
+  end
+
+  // Stalled pass cycles, to show that the stall path ran
+  always @(posedge clk) begin
+    if (rst_n && dut.pass_state_q == dut.PassRun && !dut.advance) stalls++;
   end
 
   // Results and sub-blocks
@@ -338,6 +354,8 @@ module tb_search_core;
   job_cfg_t edge_job;
   job_cfg_t wide_job;
   job_cfg_t step_one_job;
+  job_cfg_t random_job;
+  int random_jobs;
 
   initial begin
     errors = 0;
@@ -356,6 +374,9 @@ module tb_search_core;
     tap_limit = 0;
     tap_base = 64'd123_456;
     if (!$value$plusargs("tap_gap=%d", tap_gap)) tap_gap = 2;
+    if (!$value$plusargs("random_jobs=%d", random_jobs)) random_jobs = 4;
+    if (!$value$plusargs("blackout=%d", blackout)) blackout = 1;
+    stalls = 0;
 
     // Code and sky
     satellite = new();
@@ -431,7 +452,27 @@ module tb_search_core;
     if (last_result.code_phase != 35 * 256) fail("edge_clamp: code phase not at the window end");
     if (last_result.doppler != 750 * 256) fail("edge_clamp: Doppler not at the window end");
     check_job("boc_two_blocks", wide_job, 0, 0.0, 0.0);
-    check_job("step_one_noncoh", step_one_job, 0, 0.09 + 0.25 + 0.10, 0.7 + 33.0);
+    check_job("step_one_noncoh", step_one_job, 0, 0.09 + 0.25 + 0.10, 0.25 + 33.0);
+
+    // Random geometry around the satellite, checked against the model only
+    for (int round = 0; round < random_jobs; round++) begin
+      random_job = base_job;
+      random_job.step = $urandom_range(1, 6);
+      random_job.phases_m1 = $urandom_range(8, 72);
+      random_job.start_phase = $urandom_range(0, 40);
+      random_job.bins_m1 = $urandom_range(0, 4);
+      random_job.spacing_hz = $urandom_range(100, 500);
+      random_job.center_hz = 1130 + $urandom_range(0, 600) - 300;
+      random_job.noncoh_m1 = $urandom_range(0, 1);
+      random_job.threshold = $urandom_range(16, 400);
+      random_job.fine = $urandom_range(0, 1);
+      random_job.boc = $urandom_range(0, 3) == 0;
+      $display("random_%0d: start %0d phases %0d step %0d bins %0d spacing %0d centre %0d sums %0d",
+               round, random_job.start_phase, random_job.phases_m1 + 1, random_job.step,
+               random_job.bins_m1 + 1, random_job.spacing_hz, random_job.center_hz,
+               random_job.noncoh_m1 + 1);
+      check_job($sformatf("random_%0d", round), random_job, 0, 0.0, 0.0);
+    end
 
     // Cancel in every stage
     check_cancel("cancel_grid_priming", wide_job, 0, StGrid, 0);
@@ -440,6 +481,8 @@ module tb_search_core;
     check_cancel("cancel_refine", base_job, 0, StRefine, 1);
     check_cancel("cancel_quadratic", base_job, 0, StQuad, 0);
     check_cancel("cancel_fine", base_job, 0, StFine, 1);
+    // Nothing of a stopped job may leak into the next one
+    check_job("after_cancels", base_job, 0, 0.20 + 0.25 + 0.10, 4.1 + 24.0);
     check_cancel("cancel_capture", base_job, 1, StCapture, 0);
 
     // Cut during capture
@@ -459,7 +502,11 @@ module tb_search_core;
       $display("snapshot_cut: invalid snapshot reported");
     end
 
-    if (results_seen != 12) fail($sformatf("%0d results for 12 jobs", results_seen));
+    if (results_seen != 13 + random_jobs) begin
+      fail($sformatf("%0d results for %0d jobs", results_seen, 13 + random_jobs));
+    end
+    $display("passes stalled for %0d cycles in all", stalls);
+    if (blackout && stalls == 0) fail("no pass ever stalled on the code memory");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

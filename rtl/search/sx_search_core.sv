@@ -68,6 +68,7 @@ module sx_search_core
     PassIdle,
     PassOffsets,
     PassPoint,
+    PassPlace,
     PassStart,
     PassWait,
     PassRun
@@ -95,7 +96,7 @@ module sx_search_core
   // Pass parameters
   logic [2:0] pass_kind_q;
   logic [4:0] pass_block_q;
-  logic signed [6:0] pass_bin_q;
+  logic [5:0] pass_bin_q;
   logic signed [19:0] phase_offset_q;
   logic signed [23:0] bin_offset_q;
   logic [13:0] prime_q;
@@ -131,7 +132,7 @@ module sx_search_core
 
   logic capture_busy;
   logic capture_done;
-  logic signed [6:0] bin_from_middle;
+  logic signed [6:0] bin_from_middle_q;
   logic capture_cut;
   sample_index_t snap_start;
   logic stream_ready;
@@ -160,7 +161,8 @@ module sx_search_core
   logic signed [31:0] code_phase;
   logic signed [31:0] doppler;
   logic pass_idle;
-  logic signed [31:0] replica_offset;
+  logic [5:0] last_tap;
+  logic signed [31:0] replica_offset_q;
   logic pass_ends;
 
   assign abort = cancel_i && state_q != StIdle && state_q != StDone;
@@ -168,7 +170,8 @@ module sx_search_core
   assign last_block = 5'(job_q.phases_m1 >> 6);
   assign half_bins = job_q.bins_m1 >> 1;
   assign pass_idle = pass_state_q == PassIdle;
-  assign bin_from_middle = pass_bin_q - signed'({1'b0, half_bins});
+  assign last_tap = pass_kind_q == KindGrid && pass_block_q == last_block ?
+      job_q.phases_m1[5:0] : 6'(Taps - 1);
 
   // Job sequence
   always_comb begin
@@ -341,6 +344,8 @@ module sx_search_core
       total_q <= '0;
       point_q <= '0;
       freq_q <= '0;
+      replica_offset_q <= '0;
+      bin_from_middle_q <= '0;
     end else if (abort) begin
       pass_state_q <= PassIdle;
     end else begin
@@ -350,15 +355,18 @@ module sx_search_core
             pass_state_q <= PassOffsets;
             unique case (state_q)
               StGrid: begin
-                pass_kind_q  <= KindGrid;
+                pass_kind_q <= KindGrid;
                 pass_block_q <= next_block_q;
-                pass_bin_q   <= signed'({1'b0, next_bin_q});
+                pass_bin_q <= next_bin_q;
+                bin_from_middle_q <= signed'({1'b0, next_bin_q}) - signed'({1'b0, half_bins});
               end
               StRefine: begin
                 pass_kind_q <= refine_left_q == 2'd3 ? KindLower :
                     refine_left_q == 2'd2 ? KindCentre : KindUpper;
                 pass_block_q <= '0;
-                pass_bin_q <= signed'({1'b0, peak_bin}) + 7'(signed'(2'd2 - refine_left_q));
+                pass_bin_q <= peak_bin;
+                bin_from_middle_q <= signed'({1'b0, peak_bin}) - signed'({1'b0, half_bins}) +
+                    7'(signed'(2'd2 - refine_left_q));
               end
               default: begin
                 pass_kind_q <= KindFine;
@@ -372,7 +380,7 @@ module sx_search_core
           end else begin
             phase_offset_q <= (signed'({9'b0, peak_phase}) - 20'sd32) * signed'({12'b0, job_q.step});
           end
-          bin_offset_q <= 24'(bin_from_middle) * signed'({8'b0, job_q.spacing_hz});
+          bin_offset_q <= 24'(bin_from_middle_q) * signed'({8'b0, job_q.spacing_hz});
           prime_q <= pass_kind_q == KindFine ? '0 : 14'(job_q.step) * 14'(Taps - 1);
           total_q <= pass_kind_q == KindFine ? IndexW'(SnapSamples) :
               (IndexW'(job_q.noncoh_m1) + 1'b1) * IndexW'(MsSamples);
@@ -386,6 +394,13 @@ module sx_search_core
             point_q <= (32'(job_q.start_phase) + 32'(phase_offset_q)) <<< 8;
             freq_q  <= (job_q.center_hz + 32'(bin_offset_q)) <<< 8;
           end
+          pass_state_q <= PassPlace;
+        end
+        PassPlace: begin
+          // A decimated sample is centred 1.5 raw samples (3/8 of itself) after
+          // its first raw sample, so we evaluate the replica there. Phase p then
+          // starts the code at raw sample 4 p of the snapshot.
+          replica_offset_q <= point_q + signed'({10'b0, prime_q, 8'b0}) - 32'sd96;
           pass_state_q <= PassStart;
         end
         PassStart: begin
@@ -407,13 +422,6 @@ module sx_search_core
       endcase
     end
   end
-
-  // Replica placement
-  // A decimated sample is centred 1.5 raw samples (3/8 of itself) after its
-  // first raw sample, so we evaluate the replica there. That keeps the code
-  // phase on the raw time base, where phase p starts the code at raw sample
-  // 4 p of the snapshot.
-  assign replica_offset = point_q + signed'({10'b0, prime_q, 8'b0}) - 32'sd96;
 
   // Run
   // The pass advances when the replica has its code word. The advance after
@@ -511,7 +519,7 @@ module sx_search_core
       .code_len_m1_i   (job_q.code_len_m1),
       .boc_i           (job_q.boc),
       .rate_i          ({job_q.code_rate[26:0], 2'b00}),
-      .offset_i        (replica_offset),
+      .offset_i        (replica_offset_q),
       .valid_o         (replica_valid),
       .bit_o           (replica_bit),
       .advance_i       (advance && index_q < signed'(total_q)),
@@ -553,35 +561,34 @@ module sx_search_core
   sx_search_grid #(
       .Taps(Taps)
   ) u_grid (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .clear_i(clear),
-      .fresh_i(fresh_q),
-      .taps_i(taps),
-      .wiped_i_i(wiped_i),
-      .wiped_q_i(wiped_q),
-      .last_i(last_b_q),
-      .kind_i(pass_kind_q),
-      .first_ms_i(first_b_q),
-      .final_ms_i(final_b_q),
-      .block_i(pass_block_q),
-      .bin_i(6'(pass_bin_q)),
-      .last_tap_i  (pass_kind_q == KindGrid && pass_block_q == last_block ?
-                    job_q.phases_m1[5:0] : 6'(Taps - 1)),
-      .sub_valid_o(sub_valid_o),
-      .sub_index_o(sub_index_o),
-      .sub_i_o(sub_i_o),
-      .sub_q_o(sub_q_o),
-      .busy_o(grid_busy),
-      .peak_o(peak),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .fresh_i     (fresh_q),
+      .taps_i      (taps),
+      .wiped_i_i   (wiped_i),
+      .wiped_q_i   (wiped_q),
+      .last_i      (last_b_q),
+      .kind_i      (pass_kind_q),
+      .first_ms_i  (first_b_q),
+      .final_ms_i  (final_b_q),
+      .block_i     (pass_block_q),
+      .bin_i       (pass_bin_q),
+      .last_tap_i  (last_tap),
+      .sub_valid_o (sub_valid_o),
+      .sub_index_o (sub_index_o),
+      .sub_i_o     (sub_i_o),
+      .sub_q_o     (sub_q_o),
+      .busy_o      (grid_busy),
+      .peak_o      (peak),
       .peak_phase_o(peak_phase),
-      .peak_bin_o(peak_bin),
-      .grid_sum_o(grid_sum),
+      .peak_bin_o  (peak_bin),
+      .grid_sum_o  (grid_sum),
       .code_early_o(code_early),
-      .centre_o(centre),
-      .code_late_o(code_late),
-      .bin_lower_o(bin_lower),
-      .bin_upper_o(bin_upper)
+      .centre_o    (centre),
+      .code_late_o (code_late),
+      .bin_lower_o (bin_lower),
+      .bin_upper_o (bin_upper)
   );
 
   // Threshold and refinement

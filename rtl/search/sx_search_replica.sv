@@ -39,6 +39,7 @@ module sx_search_replica
     RepIdle,
     RepMultiply,
     RepRound,
+    RepSplit,
     RepModulo,
     RepPlace,
     RepRun
@@ -50,6 +51,7 @@ module sx_search_replica
   logic boc_q;
   logic [RateW-1:0] rate_q;
   logic behind_q;
+  logic [52:0] rounded_q;
   logic [WholeW-1:0] whole_q;
   logic [31:0] frac_q;
   logic [4:0] mod_count_q;
@@ -122,6 +124,7 @@ module sx_search_replica
       boc_q <= 1'b0;
       rate_q <= '0;
       behind_q <= 1'b0;
+      rounded_q <= '0;
       whole_q <= '0;
       frac_q <= '0;
       mod_count_q <= '0;
@@ -146,12 +149,16 @@ module sx_search_replica
             end
           end
           RepRound: begin
+            rounded_q <= rounded;
+            state_q   <= RepSplit;
+          end
+          RepSplit: begin
             if (behind_q) begin
-              whole_q <= WholeW'(rounded[52:32]);
-              frac_q  <= rounded[31:0];
+              whole_q <= WholeW'(rounded_q[52:32]);
+              frac_q  <= rounded_q[31:0];
             end else begin
-              whole_q <= WholeW'(rounded[52:32]) + WholeW'(rounded[31:0] != '0);
-              frac_q  <= -rounded[31:0];
+              whole_q <= WholeW'(rounded_q[52:32]) + WholeW'(rounded_q[31:0] != '0);
+              frac_q  <= -rounded_q[31:0];
             end
             mod_count_q <= 5'(WholeW);
             remainder_q <= '0;

@@ -296,6 +296,8 @@ cancel_*               cancel during grid priming and run, threshold,
                        refinement, quadratic, fine pass and capture, each
                        with its result within 64 cycles
 after_cancels          a full job after the cancels, so nothing leaks
+after_reset            core reset during a pass, then a capture job taken in
+                       the first cycle after the reset
 snapshot_cut           cut during capture gives an invalid snapshot
 =====================  ======================================================
 

@@ -628,6 +628,13 @@ module sx_search_core
       job_valid_i && job_ready_o |-> job_i.step != '0 && job_i.bins_m1 <= 6'd40 && job_i.code_rate[31:27] == '0)
   `SX_ASSERT(IdleSoonAfterCancel, abort |-> ##[1:4] job_ready_o)
   `SX_ASSERT(OneResultPerJob, job_valid_i && job_ready_o |=> !job_ready_o until done_q)
+  `SX_ASSERT(LaunchWhenIdle, launch |-> pass_idle)
+  `SX_ASSERT(ResultFromIdle, done_q |-> state_q == StIdle)
+  `SX_ASSERT(
+      SamplesOnlyInPasses,
+      fresh_q |-> state_q inside {StGrid, StGridDrain, StRefine, StRefineDrain, StFine, StFineDrain})
+  `SX_ASSERT(SubOnlyInFine, sub_valid_o |-> state_q inside {StFine, StFineDrain, StDone})
+  `SX_ASSERT(ThresholdAfterGrid, threshold_start |-> !grid_busy && pass_idle)
   `SX_ASSERT(CaptureOnlyInCapture, capture_busy |-> state_q == StCapture)
   `SX_ASSERT(SubBeforeDone, sub_valid_o |-> !done_q)
   `SX_ASSERT(StreamReadyBeforeRun, pass_state_q == PassRun |-> stream_ready && nco_ready)

@@ -483,6 +483,14 @@ module tb_search_core;
     check_cancel("cancel_fine", base_job, 0, StFine, 1);
     // Nothing of a stopped job may leak into the next one
     check_job("after_cancels", base_job, 0, 0.20 + 0.25 + 0.10, 4.1 + 24.0);
+    // Core reset in the middle of a pass, then a capture job in the first
+    // cycle after it. The reset drops the stored snapshot, so it must capture.
+    submit(base_job, 0);
+    while (!(dut.pass_state_q == dut.PassRun && dut.index_q > 1000)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    check_job("after_reset", base_job, 1, 0.20 + 0.25 + 0.10, 4.1 + 24.0);
     check_cancel("cancel_capture", base_job, 1, StCapture, 0);
 
     // Cut during capture
@@ -502,8 +510,8 @@ module tb_search_core;
       $display("snapshot_cut: invalid snapshot reported");
     end
 
-    if (results_seen != 13 + random_jobs) begin
-      fail($sformatf("%0d results for %0d jobs", results_seen, 13 + random_jobs));
+    if (results_seen != 14 + random_jobs) begin
+      fail($sformatf("%0d results for %0d jobs", results_seen, 14 + random_jobs));
     end
     $display("passes stalled for %0d cycles in all", stalls);
     if (blackout && stalls == 0) fail("no pass ever stalled on the code memory");

@@ -58,6 +58,8 @@ module sx_search
   logic cancel_sent_q;
   core_result_t result_q;
   logic fine_valid_q;
+  logic handover_started_q;
+  logic handover_ran_q;
   logic signed [31:0] fine_hz_q;
 
   // Snapshot tag
@@ -236,24 +238,26 @@ module sx_search
   assign wants_handover = job_q.handover && result_q.detected && !result_q.cancelled &&
       !result_q.invalid_snap && !cancel_q;
   assign fine_start = state_q == RunCore && core_done && wants_fine;
-  assign handover_start = (state_q == RunCore && core_done && core_ok && !wants_fine &&
-                           job_q.handover) || (state_q == RunFine && fine_done && wants_handover);
+  // The hand-over starts in its first cycle, after the fine result is stored
+  assign handover_start = state_q == RunHandover && !handover_started_q;
   assign finish = state_q == RunRecord && record_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= RunIdle;
-      job_q         <= '0;
-      client_q      <= 1'b0;
-      slot_q        <= '0;
-      capture_q     <= 1'b0;
-      cancel_q      <= 1'b0;
-      cancel_sent_q <= 1'b0;
-      result_q      <= '0;
-      fine_valid_q  <= 1'b0;
-      fine_hz_q     <= '0;
-      tag_valid_q   <= 1'b0;
-      tag_client_q  <= 1'b0;
+      state_q            <= RunIdle;
+      job_q              <= '0;
+      client_q           <= 1'b0;
+      slot_q             <= '0;
+      capture_q          <= 1'b0;
+      cancel_q           <= 1'b0;
+      cancel_sent_q      <= 1'b0;
+      result_q           <= '0;
+      fine_valid_q       <= 1'b0;
+      fine_hz_q          <= '0;
+      handover_started_q <= 1'b0;
+      handover_ran_q     <= 1'b0;
+      tag_valid_q        <= 1'b0;
+      tag_client_q       <= 1'b0;
     end else begin
       if (cancel_run && state_q != RunIdle) begin
         cancel_q <= 1'b1;
@@ -261,19 +265,24 @@ module sx_search
       if (core_cancel) begin
         cancel_sent_q <= 1'b1;
       end
+      handover_started_q <= state_q == RunHandover;
+      if (handover_start) begin
+        handover_ran_q <= 1'b1;
+      end
 
       case (state_q)
         RunIdle: begin
           if (dispatch) begin
-            job_q         <= head_job[dispatch_client];
-            client_q      <= dispatch_client;
-            slot_q        <= head_slot[dispatch_client];
-            capture_q     <= head_capture[dispatch_client];
-            cancel_q      <= 1'b0;
-            cancel_sent_q <= 1'b0;
-            fine_valid_q  <= 1'b0;
-            fine_hz_q     <= '0;
-            state_q       <= RunIssue;
+            job_q          <= head_job[dispatch_client];
+            client_q       <= dispatch_client;
+            slot_q         <= head_slot[dispatch_client];
+            capture_q      <= head_capture[dispatch_client];
+            cancel_q       <= 1'b0;
+            cancel_sent_q  <= 1'b0;
+            fine_valid_q   <= 1'b0;
+            fine_hz_q      <= '0;
+            handover_ran_q <= 1'b0;
+            state_q        <= RunIssue;
             // The old snapshot is gone as soon as a capture starts
             if (head_capture[dispatch_client]) begin
               tag_valid_q <= 1'b0;
@@ -340,7 +349,7 @@ module sx_search
     record.slot = slot_q;
     record.client = client_q;
     record.handover = job_q.handover;
-    record.attempted = handover_attempted;
+    record.attempted = handover_ran_q && handover_attempted;
     record.fine_valid = fine_valid_q;
     record.captured = capture_q;
     record.chan = job_q.handover_chan;
@@ -349,7 +358,7 @@ module sx_search
     record.core = result_q;
     record.fine_hz = fine_hz_q;
     record.projected = handover_projected;
-    if (!handover_attempted) begin
+    if (!record.attempted) begin
       record.outcome = AdmitAccepted;
       record.refused_step = StepNone;
       record.projected = '0;

@@ -1,5 +1,5 @@
 // Fine-frequency FFT. The 64 sub-block correlations are written in bit-reversed
-// order into a 128-word RAM, scaled down together to 16 bits, and transformed
+// order into a 128-word RAM, scaled together to 16 bits, and transformed
 // in place by a radix-2 decimation-in-time FFT of seven stages, one butterfly
 // every two cycles, halving at each stage. The odd words are the zero padding,
 // which the first stage reads as zero. A scan then finds the largest bin and
@@ -369,6 +369,7 @@ module sx_search_fft
   logic [6:0] count_q;
   logic [SubW-1:0] magnitude_q;
   logic [3:0] shift_q;
+  logic [3:0] raise_q;
   logic [AddrW:0] scan_q;
   logic [1:0] side_q;
   tag_t [Depth-1:0] tag_q;
@@ -460,7 +461,7 @@ module sx_search_fft
     end
   end
 
-  // Collection scale: the top magnitude bit lands at bit 14
+  // Collection scale: the top magnitude bit lands at bit 14 either way
   always_comb begin
     top_bit = '0;
     for (int k = 0; k < SubW; k++) begin
@@ -501,8 +502,8 @@ module sx_search_fft
   always_comb begin
     a_in = unpack(rd_data[DataW-1:0], rd_data[HalfW+DataW-1:HalfW]);
     if (tag_q[0].first) begin
-      a_in.re = DataW'($signed(rd_data[SubW-1:0]) >>> shift_q);
-      a_in.im = DataW'($signed(rd_data[HalfW+SubW-1:HalfW]) >>> shift_q);
+      a_in.re = DataW'(($signed(rd_data[SubW-1:0]) <<< raise_q) >>> shift_q);
+      a_in.im = DataW'(($signed(rd_data[HalfW+SubW-1:HalfW]) <<< raise_q) >>> shift_q);
     end
     b_in = tag_q[1].first ? '0 : unpack(rd_data[DataW-1:0], rd_data[HalfW+DataW-1:HalfW]);
     t_re_full = (ProdW + 1)'(rr_q) - (ProdW + 1)'(ii_q) + (ProdW + 1)'(1 << (TwFrac - 1));
@@ -619,6 +620,7 @@ module sx_search_fft
       count_q     <= '0;
       magnitude_q <= '0;
       shift_q     <= '0;
+      raise_q     <= '0;
       scan_q      <= '0;
       side_q      <= '0;
       sides_q     <= 1'b0;
@@ -650,6 +652,7 @@ module sx_search_fft
               half_q  <= 1'b0;
               sides_q <= 1'b0;
               shift_q <= top_bit > 5'(NormTop) ? 4'(top_bit - 5'(NormTop)) : '0;
+              raise_q <= top_bit < 5'(NormTop) ? 4'(5'(NormTop) - top_bit) : '0;
             end
           end
 

@@ -177,10 +177,10 @@ module sx_search_handover
   end
 
   always_comb begin
-    if (step_q == StepEnable) begin
-      word_index = '0;
-    end else if (restoring_q) begin
+    if (restoring_q) begin
       word_index = restore_q;
+    end else if (step_q == StepEnable) begin
+      word_index = '0;
     end else if (step_q >= StepW'(HandoverWords)) begin
       word_index = 3'(step_q - StepW'(HandoverWords));
     end else begin

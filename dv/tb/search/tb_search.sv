@@ -1,0 +1,930 @@
+// Search control bench: queue and slot model, deficit round robin model,
+// snapshot tags, cancel, fine frequency in real arithmetic, the hand-over
+// command sequence against a lane model, and every record field.
+
+module tb_search;
+  import sx_pkg::*;
+  import sx_search_pkg::*;
+  import tb_search_pkg::*;
+
+  localparam int HalfPeriod = 873;
+  localparam int ChanSplit = 64;
+  localparam real Pi = 3.14159265358979323846;
+  localparam longint CountStart = 64'h00FF_FFFF_4000;
+  localparam longint Mask40 = 64'h00FF_FFFF_FFFF;
+
+  typedef enum int {
+    ModelFree,
+    ModelQueued,
+    ModelRunning,
+    ModelDropped
+  } model_slot_e;
+
+  typedef struct {
+    model_slot_e state;
+    srch_job_t   job;
+    longint      submitted;
+    logic        cancel_sent;
+  } model_entry_t;
+
+  typedef struct {
+    logic [6:0] chan;
+    cmd_t       cmd;
+    admit_e     status;
+  } lane_log_t;
+
+  logic clk;
+  logic rst_n;
+  part_t part;
+  logic [NumClients-1:0][7:0] weight;
+  logic req_valid;
+  logic req_ready;
+  srch_req_t req;
+  logic rsp_valid;
+  srch_rsp_t rsp;
+  logic [NumClients-1:0][SearchSlots-1:0] queued;
+  logic snap_valid;
+  snap_tap_t snap;
+  logic snap_cut;
+  sample_index_t count = 40'(CountStart);
+  logic code_req_valid;
+  logic [CodeAddrW-1:0] code_req_addr;
+  logic cmd_valid;
+  logic cmd_ready;
+  cmd_t cmd;
+  logic lane_rsp_valid;
+  rsp_t lane_rsp;
+  logic rec_valid;
+  logic rec_ready;
+  record_t rec;
+
+  sx_search dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .part_i          (part),
+      .search_weight_i (weight),
+      .req_valid_i     (req_valid),
+      .req_ready_o     (req_ready),
+      .req_i           (req),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_o           (rsp),
+      .queued_o        (queued),
+      .snap_valid_i    (snap_valid),
+      .snap_i          (snap),
+      .snap_cut_i      (snap_cut),
+      .count_i         (count),
+      .code_req_valid_o(code_req_valid),
+      .code_req_ready_i(1'b1),
+      .code_req_addr_o (code_req_addr),
+      .code_rsp_valid_i(1'b0),
+      .code_rsp_rdata_i('0),
+      .cmd_valid_o     (cmd_valid),
+      .cmd_ready_i     (cmd_ready),
+      .cmd_o           (cmd),
+      .rsp_valid_i     (lane_rsp_valid),
+      .rsp_i           (lane_rsp),
+      .rec_valid_o     (rec_valid),
+      .rec_ready_i     (rec_ready),
+      .rec_o           (rec)
+  );
+
+  // Bench state
+  int errors;
+  int checks;
+  longint cycle = 0;
+  model_entry_t slots[NumClients][SearchSlots];
+  logic tag_valid;
+  logic tag_client;
+  logic strict_wdrr;
+  longint deficit[NumClients];
+  int last_client;
+  longint served_cost[NumClients];
+  int served_jobs[NumClients];
+  int running_client;
+  int running_slot;
+  logic running;
+  logic running_captured;
+  int rec_ready_percent;
+  int lane_ready_percent;
+  int enable_refuse_percent;
+  int records_seen;
+  int fine_checked;
+  real fine_worst;
+  int handovers_checked;
+  int refusals_checked;
+  int cancels_checked;
+  longint latency_max;
+  longint latency_bound;
+  logic latency_watch;
+  longint latency_submit;
+  logic [15:0] next_id;
+
+  // Lane model: seven words and an enable bit per channel
+  logic [31:0] lane_regs[NumChannels][HandoverWords];
+  logic lane_enabled[NumChannels];
+  logic [31:0] lane_before[HandoverWords];
+  lane_log_t lane_log[$];
+  sample_index_t first_cmd_count;
+  sample_index_t core_done_count;
+  int reset_epoch;
+
+  function automatic real absolute(real v);
+    return v < 0.0 ? -v : v;
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, what);
+  endfunction
+
+  function automatic void check(logic ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  // Clock, time base and snapshot tap
+  initial begin
+    clk = 1'b0;
+    forever #(HalfPeriod) clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    model_now <= cycle + 1;
+    if (cycle % 14 == 13) begin
+      count <= 40'((longint'(count) + 1) & Mask40);
+    end
+    snap_valid  <= cycle % 56 == 0;
+    snap.index  <= 40'(longint'(count) & ~longint'(3));
+    snap.sample <= '0;
+  end
+
+  function automatic int word_of(chan_reg_e word);
+    case (word)
+      RegInitCode: return 0;
+      RegInitFrac: return 1;
+      RegInitCarr: return 2;
+      RegStart: return 3;
+      RegFreqLo: return 4;
+      RegFreqHi: return 5;
+      RegCodeRate: return 6;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Scheduler lane 2: random ready, one response 1 to 8 cycles later
+  initial begin
+    cmd_ready = 1'b0;
+    lane_rsp_valid = 1'b0;
+    lane_rsp = '0;
+    forever begin
+      @(posedge clk);
+      lane_rsp_valid <= 1'b0;
+      if (!rst_n) begin
+        cmd_ready <= 1'b0;
+        continue;
+      end
+      if (cmd_valid && cmd_ready) begin
+        cmd_t c;
+        admit_e status;
+        logic [31:0] data;
+        int w;
+        int delay;
+        int epoch;
+        c = cmd;
+        epoch = reset_epoch;
+        w = word_of(c.word);
+        status = AdmitAccepted;
+        data = '0;
+        if (lane_log.size() == 0) first_cmd_count = count;
+        check(c.src == SrcSearch, "command source is not the search lane");
+        case (c.op)
+          OpCfgRead, OpCtlRead: begin
+            check(w >= 0, "read of a word the hand-over does not use");
+            check((w < 4) == (c.op == OpCfgRead), "read with the wrong bank");
+            data = lane_regs[c.chan][w];
+          end
+          OpCfgWrite, OpCtlWrite: begin
+            check(w >= 0, "write of a word the hand-over does not use");
+            check((w < 4) == (c.op == OpCfgWrite), "write with the wrong bank");
+            if (lane_enabled[c.chan] && w < 4) status = AdmitBusy;
+            else lane_regs[c.chan][w] = c.data;
+          end
+          OpEnable: begin
+            if (lane_enabled[c.chan]) begin
+              status = AdmitBusy;
+            end else if (int'($urandom_range(0, 99)) < enable_refuse_percent) begin
+              status = $urandom_range(0, 1) != 0 ? AdmitOverQuota : AdmitOverTotal;
+            end else begin
+              lane_enabled[c.chan] = 1'b1;
+            end
+          end
+          default: fail("unexpected command op");
+        endcase
+        lane_log.push_back('{chan: c.chan, cmd: c, status: status});
+        delay = $urandom_range(1, 8);
+        cmd_ready <= 1'b0;
+        repeat (delay) @(posedge clk);
+        if (epoch != reset_epoch) continue;
+        lane_rsp_valid <= 1'b1;
+        lane_rsp.src <= SrcSearch;
+        lane_rsp.status <= status;
+        lane_rsp.data <= data;
+      end else begin
+        cmd_ready <= int'($urandom_range(0, 99)) < lane_ready_percent;
+      end
+    end
+  end
+
+  // Record sink backpressure
+  always_ff @(posedge clk) begin
+    rec_ready <= int'($urandom_range(0, 99)) < rec_ready_percent;
+  end
+
+  // Reference deficit round robin
+  function automatic longint quantum(int c);
+    return longint'(weight[c] == 0 ? 1 : weight[c]) * longint'(MaxJobCost);
+  endfunction
+
+  function automatic logic backlogged(int c);
+    for (int s = 0; s < SearchSlots; s++) begin
+      if (slots[c][s].state == ModelQueued) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int queued_count(int c);
+    int n = 0;
+    for (int s = 0; s < SearchSlots; s++) begin
+      if (slots[c][s].state == ModelQueued) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int oldest(int c);
+    int best = -1;
+    for (int s = 0; s < SearchSlots; s++) begin
+      if (slots[c][s].state == ModelQueued &&
+          (best < 0 || slots[c][s].submitted < slots[c][best].submitted)) begin
+        best = s;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic logic expect_capture(int c, srch_job_t job);
+    return !job.reuse || !tag_valid || tag_client != 1'(c);
+  endfunction
+
+  function automatic int predict_client();
+    for (int round = 0; round < 64; round++) begin
+      int first = 1 - last_client;
+      if (backlogged(first) && deficit[first] >= 0) return first;
+      if (backlogged(last_client) && deficit[last_client] >= 0) return last_client;
+      for (int c = 0; c < NumClients; c++) begin
+        if (backlogged(c)) deficit[c] += quantum(c);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void boundary();
+    for (int c = 0; c < NumClients; c++) begin
+      if (!backlogged(c)) begin
+        deficit[c] = deficit[c] + quantum(c) < 0 ? deficit[c] + quantum(c) : 0;
+      end
+    end
+  endfunction
+
+  // Dispatch checks, seen when the stand-in takes a job
+  always @(posedge clk) begin
+    while (model_jobs.size() != 0) begin
+      automatic started_t s = model_jobs.pop_front();
+      automatic int c = int'(s.client);
+      automatic int slot = -1;
+      for (int k = 0; k < SearchSlots; k++) begin
+        if (slots[c][k].state == ModelQueued && slots[c][k].job.start_phase == s.job.start_phase)
+          slot = k;
+      end
+      if (slot < 0) begin
+        fail($sformatf("started job %0d of client %0d is not queued", s.job.start_phase, c));
+        continue;
+      end
+      check(slot == oldest(c), "job started ahead of an older job of its client");
+      check(s.capture == expect_capture(c, s.job), "capture decision differs from the tag model");
+      check(!running, "job started while another runs");
+      if (strict_wdrr) begin
+        automatic int expected = predict_client();
+        check(expected == c, $sformatf(
+              "deficit round robin chose client %0d, model %0d", c, expected));
+      end
+      begin
+        automatic int cost = model_cost(s.job, s.capture);
+        if (strict_wdrr) begin
+          deficit[c] -= cost;
+          if (queued_count(c) == 1 && deficit[c] > 0) deficit[c] = 0;
+          last_client = c;
+        end
+        served_cost[c] += cost;
+        served_jobs[c]++;
+      end
+      if (latency_watch && c == 1) begin
+        automatic longint waited = cycle - latency_submit;
+        if (waited > latency_max) latency_max = waited;
+        check(waited <= latency_bound, $sformatf("victim job waited %0d cycles", waited));
+        latency_watch = 1'b0;
+      end
+      slots[c][slot].state = ModelRunning;
+      running = 1'b1;
+      running_client = c;
+      running_slot = slot;
+      running_captured = s.capture;
+      if (s.capture) tag_valid = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dut.u_core.done_valid_o) core_done_count = count;
+  end
+
+  // Port request driver
+  task automatic send(input srch_req_t r, output srch_rsp_t answer);
+    req <= r;
+    req_valid <= 1'b1;
+    do @(posedge clk); while (!req_ready);
+    req_valid <= 1'b0;
+    do @(posedge clk); while (!rsp_valid);
+    answer = rsp;
+  endtask
+
+  task automatic submit(input int c, input srch_job_t job, output int slot);
+    srch_req_t r;
+    srch_rsp_t a;
+    int free_slot = -1;
+    for (int s = SearchSlots - 1; s >= 0; s--) begin
+      if (!queued[c][s]) free_slot = s;
+    end
+    r = '0;
+    r.client = 1'(c);
+    r.op = SrchSubmit;
+    r.job = job;
+    send(r, a);
+    slot = -1;
+    if (a.status == JobAccepted) begin
+      // A slot can only free up while the request waits, never fill
+      check(free_slot < 0 || int'(a.slot) <= free_slot, "submit did not take the lowest free slot");
+      check(slots[c][a.slot].state == ModelFree, "submit took a slot the model holds");
+      slots[c][a.slot] = '{state: ModelQueued, job: job, submitted: cycle, cancel_sent: 1'b0};
+      slot = int'(a.slot);
+    end else begin
+      check(a.status == JobQueueFull, "submit refused with a status other than queue full");
+      check(queued[c] == '1 || free_slot < 0, "queue full reported with a free slot");
+    end
+  endtask
+
+  task automatic cancel(input int c, input int slot, output job_status_e status);
+    srch_req_t   r;
+    srch_rsp_t   a;
+    model_slot_e prior;
+    r = '0;
+    r.client = 1'(c);
+    r.op = SrchCancel;
+    r.slot = 3'(slot);
+    prior = slots[c][slot].state;
+    send(r, a);
+    status = a.status;
+    if (a.status == JobAccepted) begin
+      check(slots[c][slot].state inside {ModelQueued, ModelRunning},
+            "cancel accepted for a slot the model holds free");
+      if (slots[c][slot].state == ModelQueued) slots[c][slot].state = ModelDropped;
+      slots[c][slot].cancel_sent = 1'b1;
+    end else begin
+      check(a.status == JobNoSuchJob, "cancel answered with a status other than no such job");
+      check(prior != ModelQueued || slots[c][slot].state != ModelQueued,
+            "cancel of a queued job refused");
+    end
+  endtask
+
+  // Jobs
+  function automatic srch_job_t make_job(int c, logic fine, logic handover, logic reuse,
+                                         logic detect, int size);
+    srch_job_t j;
+    j = '0;
+    j.code_base = 15'($urandom_range(0, 1000));
+    j.code_len_m1 = 14'(1022);
+    j.code_rate = 32'(107374182 + $urandom_range(0, 4000) - 2000);
+    j.start_phase = next_id;
+    next_id++;
+    if (size == 0) begin
+      j.phases_m1 = 11'($urandom_range(0, 255));
+      j.bins_m1   = 6'($urandom_range(0, 4));
+      j.noncoh_m1 = 3'($urandom_range(0, 1));
+    end else begin
+      j.phases_m1 = 11'($urandom_range(1024, 2047));
+      j.bins_m1   = 6'($urandom_range(20, 40));
+      j.noncoh_m1 = 3'($urandom_range(2, 7));
+    end
+    if (size == 2) begin
+      j.phases_m1 = 11'd2047;
+      j.bins_m1   = 6'd40;
+      j.noncoh_m1 = 3'd7;
+    end
+    j.step = 8'($urandom_range(1, 255));
+    j.center_hz = 32'($urandom_range(0, 9000)) - 32'd4500;
+    j.spacing_hz = 16'($urandom_range(100, 20000));
+    j.threshold = detect ? 16'($urandom_range(16, 16'h7fff)) : 16'hc000;
+    j.fine = fine;
+    j.reuse = reuse;
+    j.handover = handover;
+    j.handover_chan = 7'($urandom_range(0, 63) + (c == 1 ? ChanSplit : 0));
+    return j;
+  endfunction
+
+  // Fine frequency of the stand-in's sub-blocks, in double precision
+  function automatic real expected_fine_hz(srch_job_t job);
+    real re[128];
+    real im[128];
+    real amp[128];
+    int peak = 0;
+    real minus;
+    real plus;
+    real delta;
+    for (int k = 0; k < 128; k++) begin
+      re[k] = 0.0;
+      im[k] = 0.0;
+      for (int n = 0; n < SubBlocks; n++) begin
+        real xr = real'(model_sub(job, n, 1'b0));
+        real xi = real'(model_sub(job, n, 1'b1));
+        real a = -2.0 * Pi * real'(k * n) / 128.0;
+        re[k] += xr * $cos(a) - xi * $sin(a);
+        im[k] += xr * $sin(a) + xi * $cos(a);
+      end
+      amp[k] = $sqrt(re[k] * re[k] + im[k] * im[k]);
+      if (amp[k] > amp[peak]) peak = k;
+    end
+    minus = amp[(peak+127)%128];
+    plus  = amp[(peak+1)%128];
+    delta = minus + plus > 0.0 ? (plus - minus) / (plus + minus) : 0.0;
+    return (real'(peak >= 64 ? peak - 128 : peak) + delta) * 62.5;
+  endfunction
+
+  // Hand-over checks against the lane log
+  task automatic check_handover(int c, srch_job_t job, logic [RecordW-1:0] d);
+    int n = lane_log.size();
+    int chan = int'(job.handover_chan);
+    admit_e outcome = admit_e'(d[26:24]);
+    int stop_step = int'(d[31:28]);
+    logic [31:0] start_block = d[351:320];
+    logic [ChipW-1:0] chip = d[365:352];
+    logic [31:0] frac = d[415:384];
+    longint carr = longint'($signed(d[463:416]));
+    longint rate = longint'(d[511:480]);
+    longint doppler_q8 = longint'($signed(d[223:192]));
+    longint fine_q8 = d[13] ? longint'($signed(d[255:224])) : 0;
+    longint code_phase = longint'($signed(d[191:160]));
+    longint snap_start = longint'(d[295:256]);
+    real f_hz = real'(doppler_q8 + fine_q8) / 256.0;
+    real offset_hz = f_hz - real'($signed(job.center_hz));
+    real rate_expected = real'(job.code_rate) * (1.0 + offset_hz / 1575.42e6);
+    real carr_expected = f_hz * (2.0 ** 48) / 40.92e6;
+    longint block_low = ((longint'(core_done_count) >> 8) + 16) & 64'hFFFF_FFFF;
+    longint block_high = ((longint'(first_cmd_count) >> 8) + 16) & 64'hFFFF_FFFF;
+    int expected_count;
+    handovers_checked++;
+    check(longint'(start_block) >= block_low && longint'(start_block) <= block_high, $sformatf(
+          "start block %0d outside %0d..%0d", start_block, block_low, block_high));
+    if (absolute(real'(rate) - rate_expected) > 2.0)
+      fail($sformatf(
+           "code rate %0d, expected %f (job rate %0d, offset %f Hz)",
+           rate,
+           rate_expected,
+           job.code_rate,
+           offset_hz
+           ));
+    if (absolute(real'(carr) - carr_expected) > 16.0)
+      fail($sformatf("carrier word %0d, expected %f", carr, carr_expected));
+    begin
+      longint since = ((longint'(start_block) << 8) - snap_start) & Mask40;
+      real elapsed = real'(since) - 4.0 * real'(code_phase) / 256.0;
+      real chips = elapsed * real'(rate) / (2.0 ** 32);
+      real length = real'(job.code_len_m1) + 1.0;
+      real wrapped = chips - length * $floor(chips / length);
+      real got = real'(chip) + real'(frac) / (2.0 ** 32);
+      real err = got - wrapped;
+      if (err > length / 2.0) err -= length;
+      if (err < -length / 2.0) err += length;
+      if (absolute(err) > 1.0e-5)
+        fail($sformatf("projected code phase %f, expected %f", got, wrapped));
+    end
+
+    // Command sequence: seven reads, seven writes, enable, undo on refusal
+    begin
+      int step = 0;
+      int refused = -1;
+      for (int k = 0; k < n; k++) begin
+        lane_log_t e = lane_log[k];
+        check(int'(e.chan) == chan, "hand-over command to another channel");
+        if (refused < 0) begin
+          if (step < HandoverWords) begin
+            check(e.cmd.op inside {OpCfgRead, OpCtlRead} && word_of(e.cmd.word) == step, $sformatf(
+                  "step %0d is not the read of word %0d", step, step));
+          end else if (step < 2 * HandoverWords) begin
+            check(e.cmd.op inside {OpCfgWrite, OpCtlWrite} && word_of(e.cmd.word
+                  ) == step - HandoverWords, $sformatf(
+                  "step %0d is not a write of word %0d", step, step - HandoverWords));
+          end else begin
+            check(e.cmd.op == OpEnable, "step 14 is not the enable");
+          end
+          if (e.status != AdmitAccepted) refused = step;
+          step++;
+        end else begin
+          int undo = (refused >= HandoverWords ? refused - HandoverWords : 0) - 1 -
+              (k - refused - 1);
+          check(e.cmd.op inside {OpCfgWrite, OpCtlWrite} && word_of(e.cmd.word
+                ) == undo && e.cmd.data == lane_before[undo], $sformatf("undo command %0d wrong", k
+                ));
+        end
+      end
+      expected_count = refused < 0 ? 2 * HandoverWords + 1 :
+          refused + 1 + (refused >= HandoverWords ? refused - HandoverWords : 0);
+      check(n == expected_count, $sformatf("%0d hand-over commands, expected %0d", n, expected_count
+            ));
+      if (refused < 0) begin
+        check(outcome == AdmitAccepted && stop_step == 15, "accepted hand-over reports a stop");
+        check(lane_enabled[chan], "accepted hand-over left the channel disabled");
+        check(
+            lane_regs[chan][0] == {18'b0, chip} && lane_regs[chan][1] == frac &&
+              lane_regs[chan][3] == start_block && lane_regs[chan][4] == d[447:416] &&
+              lane_regs[chan][5] == {16'b0, d[463:448]} && lane_regs[chan][6] == d[511:480] &&
+              lane_regs[chan][2] == 32'b0,
+            "channel words differ from the record");
+      end else begin
+        refusals_checked++;
+        check(stop_step == refused && outcome == lane_log[refused].status,
+              "record does not name the refused step and its outcome");
+        for (int w = 0; w < HandoverWords; w++) begin
+          check(lane_regs[chan][w] == lane_before[w] || lane_enabled[chan], $sformatf(
+                "refused hand-over changed word %0d", w));
+        end
+      end
+    end
+  endtask
+
+  // Record scoreboard, run when a record is first presented, which is also
+  // when its slot is freed
+  logic rec_valid_last;
+  logic rec_ready_last;
+  always @(posedge clk) begin
+    rec_valid_last <= rec_valid && rst_n;
+    rec_ready_last <= rec_ready;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && !(rec_valid_last && !rec_ready_last)) begin
+      automatic logic [RecordW-1:0] d = rec.data;
+      automatic int c = int'(rec.client);
+      automatic int slot = int'(d[10:8]);
+      automatic model_entry_t e = slots[c][slot];
+      automatic int rel = int'(e.job.handover_chan) - (c == 1 ? ChanSplit : 0);
+      records_seen++;
+      check(d[3:0] == 4'(RecSearch) && d[4] == 1'b0, "record type or gap bit wrong");
+      check(d[11] == e.job.handover && int'(d[22:16]) == rel, "hand-over flag or channel wrong");
+      if (e.state == ModelDropped) begin
+        cancels_checked++;
+        check(d[6] && !d[5] && !d[7] && !d[12] && !d[13] && d[RecordW-1:32] == '0,
+              "record of a cancelled queued job wrong");
+      end else if (e.state == ModelRunning && running && running_client == c &&
+                   running_slot == slot) begin
+        core_result_t r;
+        logic early_cancel;
+        if (model_results.size() == 0) begin
+          fail("record of a running job ahead of its result");
+        end else begin
+          r = model_results.pop_front();
+          early_cancel = r.cancelled;
+          check(d[5] == r.detected && d[7] == r.invalid_snap, "detected or invalid flag wrong");
+          check(d[6] == (r.cancelled || e.cancel_sent), "cancelled flag wrong");
+          check(d[14] == running_captured, "capture flag wrong");
+          check(
+              d[63:32] == r.peak && d[111:64] == r.grid_sum && d[138:128] == r.peak_phase &&
+                d[149:144] == r.peak_bin && d[191:160] == r.code_phase &&
+                d[223:192] == r.doppler && d[295:256] == r.snap_start &&
+                d[303:296] == r.capture,
+              "grid fields differ from the datapath result");
+          if (e.cancel_sent) cancels_checked++;
+          if (running_captured) begin
+            tag_valid  = !r.invalid_snap && !r.cancelled;
+            tag_client = 1'(c);
+          end
+          if (d[13]) begin
+            automatic real got = real'($signed(d[255:224])) / 256.0;
+            automatic real expected = expected_fine_hz(e.job);
+            fine_checked++;
+            check(e.job.fine && r.detected && !r.invalid_snap && !r.cancelled,
+                  "fine frequency on a job that should have none");
+            if (absolute(got - expected) > fine_worst) fine_worst = absolute(got - expected);
+            if (absolute(got - expected) > 0.1)
+              fail($sformatf("fine frequency %f Hz, expected %f Hz", got, expected));
+          end else begin
+            check(!(e.job.fine && r.detected && !r.invalid_snap && !e.cancel_sent),
+                  "fine frequency missing");
+          end
+          if (d[12]) begin
+            check(e.job.handover && r.detected && !r.invalid_snap && !early_cancel,
+                  "hand-over on a job that should have none");
+            check_handover(c, e.job, d);
+          end else begin
+            check(!(e.job.handover && r.detected && !r.invalid_snap && !e.cancel_sent),
+                  "hand-over missing");
+            check(lane_log.size() == 0, "commands without a hand-over");
+            check(d[26:24] == '0 && d[31:28] == 4'hF && d[511:320] == '0,
+                  "hand-over fields set without a hand-over");
+          end
+        end
+        running = 1'b0;
+        lane_log.delete();
+        if (strict_wdrr) boundary();
+      end else begin
+        fail($sformatf("record for slot %0d of client %0d, which holds no job", slot, c));
+      end
+      slots[c][slot].state = ModelFree;
+    end
+  end
+
+  // Channel words as they were when the hand-over began
+  always @(posedge clk) begin
+    if (dut.u_handover.start_i) begin
+      for (int w = 0; w < HandoverWords; w++) begin
+        lane_before[w] = lane_regs[dut.job_q.handover_chan][w];
+      end
+    end
+  end
+
+  // A slot is freed exactly when its record goes into the output register
+  logic [NumClients-1:0][SearchSlots-1:0] queued_last;
+  always @(posedge clk) begin
+    queued_last <= queued;
+    if (rst_n && dut.rst_ni) begin
+      for (int c = 0; c < NumClients; c++) begin
+        for (int s = 0; s < SearchSlots; s++) begin
+          if (queued_last[c][s] && !queued[c][s]) begin
+            check(rec_valid && int'(rec.client) == c && int'(rec.data[10:8]) == s,
+                  "slot freed without its record");
+          end
+        end
+      end
+    end
+  end
+
+  task automatic reset_dut();
+    reset_epoch++;
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    for (int c = 0; c < NumClients; c++) begin
+      for (int s = 0; s < SearchSlots; s++) slots[c][s].state = ModelFree;
+      deficit[c] = 0;
+      served_cost[c] = 0;
+      served_jobs[c] = 0;
+    end
+    model_jobs.delete();
+    model_results.delete();
+    lane_log.delete();
+    running = 1'b0;
+    tag_valid = 1'b0;
+    last_client = 1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_idle(longint limit);
+    longint start = cycle;
+    while ((queued != '0 || rec_valid || running) && cycle - start < limit) @(posedge clk);
+    check(queued == '0, "jobs still queued after the wait");
+  endtask
+
+  // Directed cases: queue full, cancels, fine, hand-over, cut snapshot
+  task automatic directed();
+    int slot;
+    int slots_taken[$];
+    job_status_e status;
+    srch_job_t j;
+
+    $display("directed: queue full and cancels");
+    submit(0, make_job(0, 0, 0, 0, 1, 1), slot);
+    for (int k = 0; k < SearchSlots; k++) begin
+      submit(0, make_job(0, 0, 0, 1, 1, 0), slot);
+      if (k < SearchSlots - 1) check(slot >= 0, "submit refused with free slots");
+      else check(slot < 0, "ninth job accepted");
+      if (slot >= 0) slots_taken.push_back(slot);
+    end
+    cancel(0, slots_taken[2], status);
+    check(status == JobAccepted, "cancel of a queued job refused");
+    cancel(0, slots_taken[2], status);
+    check(status == JobNoSuchJob, "second cancel of one slot accepted");
+    cancel(1, 5, status);
+    check(status == JobNoSuchJob, "cancel of an empty slot accepted");
+    repeat (20) @(posedge clk);
+    while (!running) @(posedge clk);
+    cancel(running_client, running_slot, status);
+    check(status == JobAccepted, "cancel of the running job refused");
+    wait_idle(2_000_000);
+
+    $display("directed: cancel in the fine-frequency stage");
+    j = make_job(1, 1, 0, 0, 1, 0);
+    submit(1, j, slot);
+    while (!dut.fine_busy) @(posedge clk);
+    repeat ($urandom_range(0, 400)) @(posedge clk);
+    begin
+      longint at = cycle;
+      cancel(1, slot, status);
+      check(status == JobAccepted, "cancel during the FFT refused");
+      while (dut.fine_busy) @(posedge clk);
+      check(cycle - at <= 64, "FFT still running 64 cycles after the cancel");
+    end
+    wait_idle(200_000);
+
+    $display("directed: fine frequency and hand-over, accepted and refused");
+    enable_refuse_percent = 0;
+    for (int k = 0; k < 6; k++) begin
+      submit(k % 2, make_job(k % 2, 1, 1, 0, 1, 0), slot);
+      wait_idle(400_000);
+    end
+    enable_refuse_percent = 100;
+    submit(0, make_job(0, 1, 1, 1, 1, 0), slot);
+    wait_idle(400_000);
+    enable_refuse_percent = 30;
+    // A channel that is already enabled refuses the first write
+    j = make_job(1, 0, 1, 1, 1, 0);
+    lane_enabled[j.handover_chan] = 1'b1;
+    submit(1, j, slot);
+    wait_idle(400_000);
+
+    $display("directed: cut snapshot clears the tag");
+    submit(0, make_job(0, 0, 0, 0, 1, 0), slot);
+    while (!(running && running_captured)) @(posedge clk);
+    repeat (100) @(posedge clk);
+    snap_cut <= 1'b1;
+    @(posedge clk);
+    snap_cut <= 1'b0;
+    wait_idle(400_000);
+    check(!tag_valid, "tag model still valid after a cut");
+    submit(0, make_job(0, 0, 0, 1, 1, 0), slot);
+    wait_idle(400_000);
+  endtask
+
+  // Random traffic from both clients with cancels and hand-overs
+  task automatic random_traffic(int jobs);
+    int done_jobs = 0;
+    int slot;
+    job_status_e status;
+    while (done_jobs < jobs) begin
+      int c = $urandom_range(0, 1);
+      int action = $urandom_range(0, 9);
+      if (action < 6) begin
+        submit(c, make_job(
+               c,
+               1'($urandom_range(
+                   0, 1
+               )),
+               $urandom_range(
+                   0, 2
+               ) == 0,
+               1'($urandom_range(
+                   0, 1
+               )),
+               $urandom_range(
+                   0, 3
+               ) != 0,
+               0
+               ), slot);
+        if (slot >= 0) done_jobs++;
+      end else if (action < 8) begin
+        cancel(c, $urandom_range(0, SearchSlots - 1), status);
+      end else begin
+        repeat ($urandom_range(10, 3000)) @(posedge clk);
+      end
+    end
+    wait_idle(4_000_000);
+  endtask
+
+  // Both clients always backlogged, the first also cancelling and resubmitting
+  task automatic flood(int jobs, int w0, int w1);
+    int slot;
+    int dispatched = 0;
+    job_status_e status;
+    real share;
+    real target;
+    weight[0] = 8'(w0);
+    weight[1] = 8'(w1);
+    reset_dut();
+    strict_wdrr = 1'b1;
+    for (int c = 0; c < NumClients; c++) begin
+      for (int k = 0; k < 4; k++) submit(c, make_job(c, 0, 0, 1, 1, 1), slot);
+    end
+    while (served_jobs[0] + served_jobs[1] < jobs) begin
+      for (int c = 0; c < NumClients; c++) begin
+        while (queued_count(c) <
+               4) submit(c, make_job(c, 0, 0, 1'($urandom_range(0, 1)), 1, 1), slot);
+      end
+      if ($urandom_range(0, 15) == 0) begin
+        int youngest = -1;
+        for (int s = 0; s < SearchSlots; s++) begin
+          if (slots[0][s].state == ModelQueued &&
+              (youngest < 0 || slots[0][s].submitted > slots[0][youngest].submitted))
+            youngest = s;
+        end
+        if (youngest >= 0 && youngest != oldest(0)) cancel(0, youngest, status);
+      end
+      repeat (50) @(posedge clk);
+    end
+    strict_wdrr = 1'b0;
+    share = real'(served_cost[1]) / real'(served_cost[0] + served_cost[1]);
+    target = real'(w1) / real'(w0 + w1);
+    $display("flood %0d:%0d: client 1 share %f over %0d jobs, weight %f", w0, w1, share,
+             served_jobs[0] + served_jobs[1], target);
+    check(absolute(share - target) <= 0.05 * target, "client 1 share off its weight by over 5%");
+  endtask
+
+  // A flooding client and an idle one that submits now and then
+  task automatic victim_latency(int jobs);
+    int slot;
+    weight[0] = 8'd1;
+    weight[1] = 8'd1;
+    reset_dut();
+    latency_bound = longint'(MaxJobCost) * CyclesPerStep + 4000;
+    latency_max   = 0;
+    while (served_jobs[1] < jobs) begin
+      while (queued_count(0) < 6) submit(0, make_job(0, 0, 0, 0, 1, 2), slot);
+      if (!latency_watch && queued_count(
+              1
+          ) == 0 && !(running && running_client == 1) && $urandom_range(
+              0, 20
+          ) == 0) begin
+        submit(1, make_job(1, 0, 0, 0, 1, $urandom_range(0, 2)), slot);
+        latency_submit = cycle;
+        latency_watch  = 1'b1;
+      end
+      repeat (100) @(posedge clk);
+    end
+    $display("victim latency: worst %0d cycles, bound %0d", latency_max, latency_bound);
+  endtask
+
+  initial begin
+    string phase;
+    errors = 0;
+    checks = 0;
+    part = '0;
+    part.locked = 1'b1;
+    part.chan_split = 8'(ChanSplit);
+    weight = {8'd1, 8'd1};
+    req_valid = 1'b0;
+    req = '0;
+    snap_cut = 1'b0;
+    rec_ready_percent = 70;
+    lane_ready_percent = 60;
+    enable_refuse_percent = 30;
+    strict_wdrr = 1'b0;
+    latency_watch = 1'b0;
+    next_id = 16'd1;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      lane_enabled[ch] = 1'b0;
+      for (int w = 0; w < HandoverWords; w++) lane_regs[ch][w] = $urandom;
+    end
+    rst_n = 1'b0;
+    reset_dut();
+
+    directed();
+    $display("random traffic");
+    random_traffic(120);
+
+    $display("reset under traffic");
+    begin
+      int slot;
+      for (int k = 0; k < 5; k++) submit(k % 2, make_job(k % 2, 1, 1, 0, 1, 0), slot);
+      repeat ($urandom_range(100, 3000)) @(posedge clk);
+    end
+
+    flood(200, 1, 1);
+    flood(200, 3, 1);
+    victim_latency(12);
+
+    $display("fine frequency: worst error %f Hz over %0d jobs", fine_worst, fine_checked);
+    $display("records %0d, fine %0d, hand-overs %0d (refused %0d), cancels %0d, checks %0d",
+             records_seen, fine_checked, handovers_checked, refusals_checked, cancels_checked,
+             checks);
+    if (fine_checked == 0 || handovers_checked == 0 || refusals_checked == 0 ||
+        cancels_checked == 0)
+      fail("a feature went unchecked");
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    automatic longint limit = 400_000_000;
+    void'($value$plusargs("max_cycles=%d", limit));
+    wait (cycle >= limit);
+    $fatal(1, "TEST FAILED: cycle limit");
+  end
+
+endmodule

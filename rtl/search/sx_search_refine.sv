@@ -53,6 +53,7 @@ module sx_search_refine
     RefLoad,
     RefNormalize,
     RefScale,
+    RefRequest,
     RefDivide,
     RefApply,
     RefClamp
@@ -99,7 +100,8 @@ module sx_search_refine
   logic [47:0] mul_b;
   logic mul_done;
   logic [79:0] product;
-  logic div_start;
+  logic div_request;
+  logic div_ready;
   logic div_done;
   logic [DivQuotW-1:0] quotient;
   logic [5:0] half_bins;
@@ -108,7 +110,6 @@ module sx_search_refine
   logic [31:0] side_late;
   logic [15:0] axis_step;
   logic mul_busy;
-  logic div_busy;
   logic unused_bits;
   logic [23:0] code_point;
   logic [23:0] code_edge;
@@ -126,7 +127,6 @@ module sx_search_refine
     mul_start = 1'b0;
     mul_a = '0;
     mul_b = '0;
-    div_start = 1'b0;
     unique case (state_q)
       RefCells: begin
         mul_start = 1'b1;
@@ -142,9 +142,6 @@ module sx_search_refine
         mul_start = denominator_q < 34'(NormLimit) && 35'(magnitude_q) < {denominator_q, 1'b0};
         mul_a = 32'(axis_step);
         mul_b = 48'(magnitude_q);
-      end
-      RefScale: begin
-        div_start = mul_done;
       end
       default: begin
       end
@@ -166,16 +163,21 @@ module sx_search_refine
       .product_o     (product)
   );
 
-  sx_search_div u_div (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .abort_i      (abort_i),
-      .start_i      (div_start),
-      .numerator_i  (DivNumW'({product[40:0], 7'b0})),
-      .denominator_i(DivDenW'(denominator_q)),
-      .busy_o       (div_busy),
-      .done_o       (div_done),
-      .quotient_o   (quotient)
+  // A divide still running after an abort answers into the idle state and is
+  // ignored, since the next job needs far longer to get back here.
+  sx_search_div #(
+      .NumW (DivNumW),
+      .DenW (DivDenW),
+      .QuotW(DivQuotW)
+  ) u_div (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(div_request),
+      .req_ready_o(div_ready),
+      .req_num_i  (DivNumW'({product[40:0], 7'b0})),
+      .req_den_i  (DivDenW'(denominator_q)),
+      .rsp_valid_o(div_done),
+      .rsp_quot_o (quotient)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -318,6 +320,11 @@ module sx_search_refine
           end
           RefScale: begin
             if (mul_done) begin
+              state_q <= RefRequest;
+            end
+          end
+          RefRequest: begin
+            if (div_ready) begin
               state_q <= RefDivide;
             end
           end
@@ -356,9 +363,10 @@ module sx_search_refine
     end
   end
 
-  assign unused_bits = ^{mul_busy, div_busy, product[79:64], quotient[31:24], job_i.code_base,
+  assign unused_bits = ^{mul_busy, product[79:64], quotient[31:24], job_i.code_base,
                         job_i.code_len_m1, job_i.boc, job_i.code_rate, job_i.noncoh_m1, job_i.fine,
                         job_i.reuse, job_i.handover, job_i.handover_chan};
+  assign div_request = state_q == RefRequest;
   assign threshold_done_o = threshold_done_q;
   assign detected_o = detected_q;
   assign refine_done_o = refine_done_q;

@@ -709,7 +709,7 @@ module sx_search_fft
     end
   end
 
-  assign collected_o   = count_q == 7'd64;
+  assign collected_o   = count_q == 7'(SubBlocks);
   assign busy_o        = state_q != FftIdle;
   assign peak_bin_o    = best_bin_q;
   assign power_minus_o = minus_q;
@@ -717,7 +717,7 @@ module sx_search_fft
 
   // Invariants
   `SX_ASSERT(NoCollectWhileBusy, sub_valid_i |-> state_q == FftIdle)
-  `SX_ASSERT(NoSubOverrun, sub_valid_i |-> count_q < 7'd64)
+  `SX_ASSERT(NoSubOverrun, sub_valid_i |-> count_q < 7'(SubBlocks))
   `SX_ASSERT(StartCollected, start_i |-> collected_o)
   `SX_ASSERT(NoWriteReadClash, wr_en && rd_en |-> wr_addr != rd_addr)
   `SX_ASSERT_KNOWN(DoneKnown, done_o)

@@ -9,5 +9,7 @@ Shaoxing-GNSS baseband
    ingest
    engine
    scheduler
+   search
+   search_core
    verification
    design_review

@@ -1,0 +1,306 @@
+Search control
+==============
+
+``sx_search`` is the top of the search engine. It keeps an eight-entry job
+queue for each client, picks the next job by weighted deficit round robin
+whenever the datapath (``sx_search_core``, see :doc:`search_core`) is free, and
+decides whether that job captures a new snapshot or reuses the stored one.
+After the datapath has finished, a detection may go through the fine-frequency
+FFT and the hand-over to a tracking channel, and then one result record goes
+to the client's ring. Only one job is in service at a time.
+
+The port checks every job against the client's partition and converts the
+code base and the hand-over channel to global numbers before it sends the job
+(see :doc:`interface`). Search control takes what it is given.
+
+Ports
+-----
+
+=====================  ====  =====================  =========================================
+port                   dir   type                   use
+=====================  ====  =====================  =========================================
+``part_i``             in    ``part_t``             channel split, for client-relative channels in records
+``search_weight_i``    in    8 bits per client      locked PART_SEARCH_W
+``req_*``              in    ``srch_req_t``         submit or cancel from the port
+``rsp_valid_o/rsp_o``  out   ``srch_rsp_t``         one answer per request, the cycle after it is taken
+``queued_o``           out   8 bits per client      slots holding a queued, running or cancelled job
+``snap_*``, ``count_i`` in   ingest tap             snapshot samples, cuts and the sample counter
+``code_req_*/rsp_*``   both  code memory            datapath replica reads, lowest priority
+``cmd_*``, ``rsp_*``   both  command lane 2         hand-over commands to ``sx_sched``
+``rec_*``              out   ``record_t``           result records (type 4) to the port
+=====================  ====  =====================  =========================================
+
+``req_ready_o`` is low in reset and high otherwise, so a request is always
+answered in the next cycle.
+
+Job queues
+----------
+
+A submit takes the lowest free slot of its client and is answered
+``accepted`` with that slot, or ``queue full`` when all eight slots are
+occupied. Within a client, jobs start in submission order. A slot stays
+occupied while its job is queued or running, and until the job's record has
+entered the output register. The slot is freed in the same cycle as that
+record is first presented (``rec_valid_o`` rises), so software that sees the
+interrupt can always submit again.
+
+A cancel names a slot of the requesting client.
+
+=======================  =================  ==================================================
+slot holds               answer             effect
+=======================  =================  ==================================================
+a queued job             ``accepted``       removed, and a record with only the cancelled flag goes out
+the running job          ``accepted``       the stage holding it stops, and its record says cancelled
+nothing, or a removed    ``no such job``    none
+job whose record is
+still pending
+=======================  =================  ==================================================
+
+Requests meet dispatch and completion in a fixed order. A cancel in the cycle
+in which its job is dispatched finds the job running. A cancel in the cycle in
+which the running job's record is loaded finds the slot free and gets ``no
+such job``. Records of removed jobs wait behind the running job's record and
+leave lowest client and slot first.
+
+Job cost and round robin
+------------------------
+
+A job's cost is counted in grid steps of one Doppler bin, one block of 64 code
+phases and one millisecond, which take 10,230 cycles each:
+
+``cost = bins * ceil(phases / 64) * sums + 32 + (448 if it captures)``
+
+The 448 steps stand for the 4.58 M-cycle capture and the 32 for refinement
+and fine frequency. A maximal job (41 bins, 2,048 phases, 8 sums, capture)
+costs 10,976 steps, about 112 M cycles. A client's quantum is its weight times
+10,976, with a weight of zero taken as one, so every quantum covers a maximal
+job.
+
+Each client has a signed deficit, zero after reset. The rules are:
+
+* At a pick, the client that was not served last is offered the turn first.
+  The first backlogged client whose deficit is not negative is served, and
+  the job's cost is subtracted from its deficit.
+* If no backlogged client qualifies, every backlogged client gains its
+  quantum, and the pick is tried again in the next cycle.
+* A client whose queue empties with that dispatch keeps a negative deficit
+  but loses a positive one.
+* At every job end, each client with nothing queued pays off one quantum of
+  debt, never going above zero.
+
+A flooder that resubmits after each dispatch is never idle at a job end, so
+it never sheds its debt. A client that queues a job while it has nothing else
+queued or running has paid its debt at the last job end, so its job starts as
+soon as the job in service ends, that is within one maximal job.
+
+For example, with weights 1 and 1 and both clients backlogged with jobs of
+cost 6,000, client 0 is served (deficit -6,000), then client 1 (-6,000). Both
+now gain 10,976 (4,976 each), client 0 is served (-1,024), then client 1, and
+so on.
+
+Snapshot tags
+-------------
+
+The stored snapshot is tagged with a valid bit and the client that captured
+it. A job captures anew unless it asks to reuse and the tag is valid and its
+own, so a reuse never searches another client's capture. The tag is cleared
+when a capture job is dispatched and set again when that job ends with a
+complete snapshot. A snapshot cut during capture (``invalid snapshot`` in the
+result) leaves the tag cleared. We also clear it for any cancelled capture
+job, even one cancelled after its capture had completed, to avoid trusting a
+snapshot whose completion we cannot see. The datapath keeps the capture
+number and reports it with every result.
+
+Cancel of the running job
+-------------------------
+
+A cancel reaches whichever stage holds the running job. The datapath gets
+``cancel_i`` for one cycle and is idle within 64 cycles, the fine-frequency
+stage stops in the next cycle, and the result record then follows at the
+record path's pace. A job cancelled after its datapath result has arrived
+still reports that result, with the cancelled flag set. Fine frequency and
+hand-over never start for a cancelled job.
+
+In the hand-over, a cancel before the first command simply stops. Once
+commands are out, it stops after the command in flight and the saved words
+are written back, as for a refusal. A cancel that arrives after the enable
+was sent cannot take it back, so that record carries both the cancelled flag
+and the enable's outcome.
+
+Fine frequency
+--------------
+
+When the job asks for it and the datapath detects, the 64 sub-block
+correlations at the refined peak (24-bit I and Q, 125 us each) are taken into
+a 128-word RAM in bit-reversed order. The odd words are the zero padding of
+the 128-point transform and are read as zero, so they never need writing.
+All 64 inputs are then shifted together so that the largest magnitude bit of
+any I or Q lands on bit 14.
+
+The FFT is radix 2, decimation in time, seven stages of 64 butterflies, in
+place, one butterfly every two cycles (one read and one write port). Data are
+18-bit signed. The twiddle factors ``cos(2 pi t/128) - j sin(2 pi t/128)``
+for ``t`` = 0 to 63 are a constant table in 2^-14, rounded to the nearest
+integer. Each butterfly forms ``t = b * w`` rounded to the nearest 2^-14 and
+writes ``(a + t) >> 1`` and ``(a - t) >> 1``, so the output is the transform
+divided by 128. A stage waits for the previous one to be written back. The
+whole transform takes about 950 cycles.
+
+A scan then finds the bin ``k`` with the largest ``I^2 + Q^2`` (the lowest
+bin on a tie) and reads its neighbours ``k - 1`` and ``k + 1`` modulo 128.
+Their amplitudes come from two iterative square roots (rounded down), and the
+three-line amplitude interpolation of "A Quick and Accurate Union Carrier
+Parameter Estimation Algorithm Based on FFT" (sections 2 and 3) gives the
+fraction of a bin
+
+``delta = (|X(k+1)| - |X(k-1)|) / (|X(k+1)| + |X(k-1)|)``
+
+from an iterative divider as ``q = |delta|`` in 2^-16 (zero when both
+amplitudes are zero). With ``k`` taken as signed (-64 to 63) and 62.5 Hz per
+bin, the fine frequency in 2^-8 Hz is ``k * 16000 + ((q * 125 + 256) >> 9)``,
+with the sign of ``delta`` applied to the second term. It is the residual after the datapath's wipe at the refined
+Doppler, so the carrier used by the hand-over is ``doppler + fine``.
+
+Hand-over
+---------
+
+A job with the hand-over flag whose datapath result is a detection, neither
+cut nor cancelled, is handed to its channel once the fine-frequency step (if
+any) has finished. We first project the estimate, then issue the commands.
+
+The start block is ``B = floor(count / 256) + 16``, read when the hand-over
+begins. Sixteen blocks (4,096 samples, about 100 us) cover the projection
+(about 200 cycles) and the commands with a wide margin. If the enable lands
+late anyway, the engine advances the channel across the missed blocks as a
+span, so the phase stays right and only the first epoch is invalid.
+
+With ``f`` the carrier in 2^-8 Hz (``doppler``, plus ``fine`` when valid),
+``f0`` the job centre in Hz, ``C`` the job code rate and ``L`` the code
+length, the projection is:
+
+=================  ==========================================================
+value              computation (all divisions are shifts, rounding down)
+=================  ==========================================================
+code Doppler       ``r = sign * ((|f - 256 f0| * 178667) >> 24)``, the ratio
+                   ``(f/256 - f0) / 1575.42 MHz`` in 2^-32
+code rate          ``C' = C + sign(r) * ((C * |r|) >> 32)``, held to 0 .. 2^27 - 1
+carrier word       ``F = sign(f) * ((|f| * 1760938271) >> 16)``, that is
+                   ``f / 40.92 MHz`` in 2^-48 cycle per sample
+elapsed time       ``D = 256 * ((256 B - snap_start) mod 2^40) - 4 * code_phase``
+                   in 2^-8 raw samples
+code phase         ``X = ((|D| * C') >> 8) mod (L * 2^32)``, taken as
+                   ``L * 2^32 - X`` when ``D`` is negative and ``X`` is not zero
+=================  ==========================================================
+
+The datapath reports ``code_phase`` so that a code period starts at raw sample
+``snap_start + 4 * code_phase / 256``. The initial chip is ``X >> 32`` and the
+initial fraction ``X mod 2^32``. The secondary index and the carrier phase are
+unknown and written as zero. The products use one shift-and-add multiplier
+(48 by 32 bits, one bit per cycle) and the modulo uses an iterative divider
+(68 by 47 bits).
+
+The commands go out one at a time on lane 2, each waiting for its response.
+They carry ``src = SrcSearch``, the job's client and the global channel. Their
+``gen`` is zero, because the scheduler does not check the search lane's
+generation.
+
+======  ======================  ==========================================
+step    command                 data
+======  ======================  ==========================================
+0-3     ``OpCfgRead``           INIT_CODE, INIT_FRAC, INIT_CARR, START
+4-6     ``OpCtlRead``           FREQ_LO, FREQ_HI, CODE_RATE
+7-10    ``OpCfgWrite``          INIT_CODE (chip, secondary 0), INIT_FRAC, INIT_CARR = 0, START = B
+11-13   ``OpCtlWrite``          FREQ_LO = F[31:0], FREQ_HI = F[47:32], CODE_RATE = C'
+14      ``OpEnable``            none
+======  ======================  ==========================================
+
+The first response other than ``accepted`` ends the sequence. Every word
+written so far is then written back with the value read in steps 0 to 6,
+newest first, and the undo responses are not checked. So a refused write or
+enable leaves the channel's words as they were and the channel disabled. The
+record gives the refused step and its status. For example, a channel that is
+already enabled refuses step 7 with ``busy`` and nothing is written, and an
+enable over quota (step 14) is followed by seven undo writes.
+
+Result record
+-------------
+
+Every job gives one type 4 record, 512 bits, sent to the job's client. Bits
+not listed are zero.
+
+==========  ====================================================================
+bits        field
+==========  ====================================================================
+3:0         4 (search result)
+4           gap flag, set by the port
+5           detected
+6           cancelled
+7           invalid snapshot (cut during capture)
+10:8        queue slot
+11          hand-over requested
+12          hand-over attempted (commands were issued)
+13          fine frequency valid
+14          the job captured a new snapshot
+22:16       hand-over channel, relative to the client
+26:24       outcome (``admit_e``) of the refused step, 0 when none was refused
+31:28       refused or first step not issued (0 to 14), 15 when the hand-over completed or was not attempted
+63:32       grid peak
+111:64      grid sum
+138:128     peak phase index
+149:144     peak bin index
+191:160     refined code phase, 2^-8 decimated samples, signed
+223:192     refined Doppler, 2^-8 Hz, signed
+255:224     fine frequency, 2^-8 Hz, signed (zero unless bit 13)
+295:256     raw sample index of the snapshot's first sample
+303:296     capture number
+351:320     start block ``B``
+365:352     initial chip
+415:384     initial code fraction
+463:416     carrier word ``F``, signed
+511:480     code rate ``C'``
+==========  ====================================================================
+
+Bits 320 to 511 are zero unless bit 12 is set. A record of a queued job that
+was cancelled has only bits 3:0, 6, 10:8, 11 and 22:16 set. An accepted
+hand-over has bit 12 set, outcome 0 and step 15. A cancel that stopped the
+hand-over has outcome 0 and names the first step that was not issued.
+
+Verification
+------------
+
+The unit bench (``dv/tb/search``, test ``search_unit``) drives the real
+``sx_search`` with a behavioural stand-in for the datapath, which takes two
+cycles per cost step, returns a result that is a fixed function of the job and
+sends the sub-blocks of a tone. The datapath has its own bench. Our bench
+keeps an independent model of the slots, the tags, the round robin and the
+scheduler's lane 2, and checks:
+
+* every answer, the slot taken, queue full and no such job, and that each slot
+  is freed exactly when its record is presented;
+* that jobs start oldest first per client, and the capture decision;
+* every record field against the stand-in's result and the job;
+* the fine frequency against a double-precision DFT of the same sub-blocks
+  and the interpolation formula above, within 0.1 Hz;
+* the projected start block, code rate (2 units), carrier word (16 units)
+  and code phase (1e-5 chip) against a real-valued calculation, and the
+  command sequence, the undo writes and the channel words left behind;
+* cancels of queued jobs, of the running job and during the FFT (the stage
+  stops within 64 cycles), and a cut snapshot that clears the tag.
+
+Two flood runs keep both clients backlogged for 200 jobs while client 0 also
+cancels and resubmits, and compare every pick with the model. A last run has
+client 0 flood with maximal jobs while client 1 submits now and then from
+idle. Results with seed 81:
+
+=============================================  ===========  ============
+measure                                        result       target
+=============================================  ===========  ============
+client 1 share of cost, weights 1:1            0.499        0.5 +- 5%
+client 1 share of cost, weights 3:1            0.254        0.25 +- 5%
+worst start delay of an idle client's job      21,824       25,952 cycles
+worst fine-frequency error                     0.024 Hz     0.1 Hz
+=============================================  ===========  ============
+
+The latency bound is one maximal job at the stand-in's pace (21,952 cycles)
+plus 4,000 cycles for the fine stage, hand-over and record of the job in
+service, which the stand-in does not shorten.

@@ -263,10 +263,11 @@ field             value
 Verification
 ------------
 
-The unit bench (``dv/tb/search_core``) generates one satellite in real
-arithmetic at the raw rate (random code, code start at raw sample 149.2,
-1,130 Hz, amplitude 1.5 and noise 2.0 per component before 4-bit quantization)
-and feeds the decimated sums as the tap. Its integer model holds the
+The unit bench (``dv/tb/search_core``) generates a satellite in real
+arithmetic at the raw rate and feeds the decimated sums as the tap. The first
+one is BPSK with a random code starting at raw sample 149.2 at 1,130 Hz, and
+the second is BOC(1,1) starting at raw sample 0.5 at -2,345 Hz. Both have an
+amplitude of 1.5 and noise of 2.0 per component before 4-bit quantization. Its integer model holds the
 requantized snapshot and computes every cell, the threshold, the three-point
 refinement and the sub-blocks from the formulas above. The code memory answers
 in order after a random wait and now and then stays busy for 3,000 cycles, so
@@ -278,7 +279,7 @@ holds the signal are also compared with the truth. The bound is the bias of
 the three-point fit on the ideal shapes, plus a quarter sample for the raw
 edge placement above, plus four standard deviations of noise. The bias is
 0.20 sample at a step of 2 and 0.09 at a step of 1 (squared triangle of one
-chip), and 4.1 Hz at 250 Hz bins and 0.25 Hz at 100 Hz bins (``sinc^2`` over
+chip), 0.11 sample at a step of 1 for the BOC(1,1) peak, and 4.1 Hz at 250 Hz bins and 0.25 Hz at 100 Hz bins (``sinc^2`` over
 1 ms). The noise term is 0.10 sample, 24 Hz at 250 Hz bins and 33 Hz at 100 Hz
 bins with three sums.
 
@@ -291,14 +292,19 @@ edge_clamp             peak beyond the window end in code and in Doppler,
 boc_two_blocks         BOC replica, step 5 through the register file, two
                        blocks, no detection
 step_one_noncoh        step 1, three sums, truth bounds
-random_N               random window, step, bins, sums, threshold, BOC and
-                       fine flag against the model
+eight_sums             eight sums over the whole snapshot
+step_255               largest step, 16,065 samples of delay line fill
+random_N               random window, step, bins, sums, threshold, BOC, fine
+                       flag and sign of the centre frequency
 cancel_*               cancel during grid priming and run, threshold,
                        refinement, quadratic, fine pass and capture, each
                        with its result within 64 cycles
 after_cancels          a full job after the cancels, so nothing leaks
 after_reset            core reset during a pass, then a capture job taken in
                        the first cycle after the reset
+boc_negative_doppler   second satellite, BOC(1,1) at -2,345 Hz with its code
+                       starting at the first sample, so the fine pass starts
+                       the replica ahead of the code phase
 snapshot_cut           cut during capture gives an invalid snapshot
 =====================  ======================================================
 

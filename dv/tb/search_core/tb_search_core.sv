@@ -76,6 +76,8 @@ module tb_search_core;
   int errors;
   longint cycle;
   sky satellite;
+  sky first_sky;
+  sky second_sky;
   search_model model;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -355,6 +357,9 @@ module tb_search_core;
   job_cfg_t wide_job;
   job_cfg_t step_one_job;
   job_cfg_t random_job;
+  job_cfg_t long_job;
+  job_cfg_t far_step_job;
+  job_cfg_t boc_job;
   int random_jobs;
 
   initial begin
@@ -379,23 +384,35 @@ module tb_search_core;
     stalls = 0;
 
     // Code and sky
-    satellite = new();
+    first_sky = new();
+    second_sky = new();
     model = new();
-    satellite.code = new[CodeLength];
+    first_sky.code = new[CodeLength];
+    second_sky.code = new[CodeLength];
     model.code = new[CodeLength];
     for (int w = 0; w < CodeWords; w++) code_memory[w] = $urandom;
     for (int chip = 0; chip < CodeLength; chip++) begin
-      satellite.code[chip] = code_memory[CodeBase+chip/32][chip%32];
-      model.code[chip] = satellite.code[chip];
+      first_sky.code[chip] = code_memory[CodeBase+chip/32][chip%32];
+      second_sky.code[chip] = first_sky.code[chip];
+      model.code[chip] = first_sky.code[chip];
     end
-    satellite.rate = CodeRate;
-    satellite.boc = 0;
-    satellite.code_start = 4.0 * 37.3;
-    satellite.doppler = 1130.0;
-    satellite.carrier_phase = 0.7;
-    satellite.amplitude = 1.5;
-    satellite.noise = 2.0;
-    satellite.generate_samples();
+    first_sky.rate = CodeRate;
+    first_sky.boc = 0;
+    first_sky.code_start = 4.0 * 37.3;
+    first_sky.doppler = 1130.0;
+    first_sky.carrier_phase = 0.7;
+    first_sky.amplitude = 1.5;
+    first_sky.noise = 2.0;
+    first_sky.generate_samples();
+    second_sky.rate = CodeRate;
+    second_sky.boc = 1;
+    second_sky.code_start = 0.5;
+    second_sky.doppler = -2345.0;
+    second_sky.carrier_phase = 2.1;
+    second_sky.amplitude = 1.5;
+    second_sky.noise = 2.0;
+    second_sky.generate_samples();
+    satellite = first_sky;
     for (int n = 0; n < SnapSamples; n++) begin
       model.store(n, satellite.decimated_i[n], satellite.decimated_q[n]);
     end
@@ -454,6 +471,24 @@ module tb_search_core;
     check_job("boc_two_blocks", wide_job, 0, 0.0, 0.0);
     check_job("step_one_noncoh", step_one_job, 0, 0.09 + 0.25 + 0.10, 0.25 + 33.0);
 
+    // Eight sums over the whole snapshot
+    long_job = base_job;
+    long_job.step = 3;
+    long_job.bins_m1 = 2;
+    long_job.center_hz = 1250;
+    long_job.noncoh_m1 = 7;
+    long_job.fine = 0;
+    check_job("eight_sums", long_job, 0, 0.0, 0.0);
+
+    // Largest step, where the delay line fills for 16,065 samples
+    far_step_job = base_job;
+    far_step_job.start_phase = 30;
+    far_step_job.step = 255;
+    far_step_job.phases_m1 = 2;
+    far_step_job.bins_m1 = 1;
+    far_step_job.fine = 0;
+    check_job("step_255", far_step_job, 0, 0.0, 0.0);
+
     // Random geometry around the satellite, checked against the model only
     for (int round = 0; round < random_jobs; round++) begin
       random_job = base_job;
@@ -462,7 +497,8 @@ module tb_search_core;
       random_job.start_phase = $urandom_range(0, 40);
       random_job.bins_m1 = $urandom_range(0, 4);
       random_job.spacing_hz = $urandom_range(100, 500);
-      random_job.center_hz = 1130 + $urandom_range(0, 600) - 300;
+      random_job.center_hz = (1130 + $urandom_range(0, 600) - 300) *
+          ($urandom_range(0, 1) ? 1 : -1);
       random_job.noncoh_m1 = $urandom_range(0, 1);
       random_job.threshold = $urandom_range(16, 400);
       random_job.fine = $urandom_range(0, 1);
@@ -491,6 +527,20 @@ module tb_search_core;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     check_job("after_reset", base_job, 1, 0.20 + 0.25 + 0.10, 4.1 + 24.0);
+    // BOC(1,1) satellite at a negative Doppler with its code starting at the
+    // snapshot's first sample, so the fine pass places the replica behind it
+    satellite = second_sky;
+    for (int n = 0; n < SnapSamples; n++) begin
+      model.store(n, satellite.decimated_i[n], satellite.decimated_q[n]);
+    end
+    boc_job = base_job;
+    boc_job.boc = 1;
+    boc_job.phases_m1 = 15;
+    boc_job.step = 1;
+    boc_job.center_hz = -2250;
+    // BOC(1,1) bias at step 1 is 0.11 sample
+    check_job("boc_negative_doppler", boc_job, 1, 0.11 + 0.25 + 0.10, 4.1 + 24.0);
+
     check_cancel("cancel_capture", base_job, 1, StCapture, 0);
 
     // Cut during capture
@@ -510,8 +560,8 @@ module tb_search_core;
       $display("snapshot_cut: invalid snapshot reported");
     end
 
-    if (results_seen != 14 + random_jobs) begin
-      fail($sformatf("%0d results for %0d jobs", results_seen, 14 + random_jobs));
+    if (results_seen != 17 + random_jobs) begin
+      fail($sformatf("%0d results for %0d jobs", results_seen, 17 + random_jobs));
     end
     $display("passes stalled for %0d cycles in all", stalls);
     if (blackout && stalls == 0) fail("no pass ever stalled on the code memory");

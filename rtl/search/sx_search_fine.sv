@@ -62,6 +62,8 @@ module sx_search_fine
   logic [FracW:0] delta_q;
   logic signed [31:0] fine_q;
   logic root_start;
+  logic signed [31:0] whole;
+  logic [31:0] part;
   logic div_start;
 
   sx_search_fft u_fft (
@@ -127,6 +129,10 @@ module sx_search_fine
       .rem_o  (unused_rem)
   );
 
+  // Whole bins and the interpolated part in 2^-8 Hz
+  assign whole = 32'($signed(bin_q)) * BinQ8;
+  assign part  = (32'(delta_q) * 32'd125 + 32'd256) >> 9;
+
   // Difference and sum of the amplitudes, settled when the roots finish
   always_comb begin
     logic [RootW:0] difference;
@@ -184,10 +190,6 @@ module sx_search_fine
 
           // (k + delta) * 16000 with delta in 2^-16, k signed
           FineScale: begin
-            logic signed [31:0] whole;
-            logic [31:0] part;
-            whole = 32'($signed(bin_q)) * BinQ8;
-            part  = (32'(delta_q) * 32'd125 + 32'd256) >> 9;
             fine_q  <= negative ? whole - $signed(part) : whole + $signed(part);
             state_q <= FineDone;
           end

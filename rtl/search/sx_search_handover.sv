@@ -94,6 +94,16 @@ module sx_search_handover
   logic [ModDenW-1:0] modulus;
   logic [ModNumW-1:0] phase_num_q;
   logic mul_started_q;
+  logic signed [33:0] total;
+  logic [SampleCountW-1:0] since;
+  logic signed [31:0] ratio;
+  logic signed [34:0] delta;
+  logic signed [34:0] rate;
+  logic signed [CarrFreqW-1:0] freq;
+  logic [ModDenW-1:0] phase;
+  logic accepted;
+  logic halt;
+  logic [3:0] written;
   logic unused_fields;
 
   chan_reg_e word;
@@ -219,6 +229,21 @@ module sx_search_handover
 
   assign cmd_valid_o = state_q == HoSend;
 
+  // Step arithmetic
+  always_comb begin
+    total = 34'(result_i.doppler) + (fine_valid_i ? 34'(fine_hz_i) : '0);
+    since = {block_q, 8'b0} - result_i.snap_start;
+    ratio = 32'(product >> 24);
+    delta = 35'(product >> 32);
+    rate = 35'(job_i.code_rate) + (ratio_q < 0 ? -delta : delta);
+    freq = CarrFreqW'(product >> 16);
+    phase = elapsed_q < 0 && remainder != '0 ? modulus - remainder : remainder;
+    accepted = rsp_i.status == AdmitAccepted;
+    halt = !accepted || ((stop_q || abort_i) && step_q != StepEnable);
+    written = step_q < StepW'(HandoverWords) ? '0 :
+        4'(step_q - StepW'(HandoverWords)) + 4'(accepted);
+  end
+
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,8 +286,6 @@ module sx_search_handover
         case (state_q)
           HoIdle: begin
             if (start_i) begin
-              logic signed [33:0] total;
-              total = 34'(result_i.doppler) + (fine_valid_i ? 34'(fine_hz_i) : '0);
               block_q       <= count_i[SampleCountW-1:8] + BlockW'(MarginBlocks);
               freq_q8_q     <= total;
               offset_q8_q   <= total - (34'(job_i.center_hz) <<< 8);
@@ -278,16 +301,12 @@ module sx_search_handover
 
           // Time from the code phase to the start block in 2^-8 raw samples
           HoSetup: begin
-            logic [SampleCountW-1:0] since;
-            since = {block_q, 8'b0} - result_i.snap_start;
             elapsed_q <= $signed({2'b00, since, 8'b0}) - 50'($signed(result_i.code_phase) * 4);
             state_q   <= HoRatio;
           end
 
           HoRatio: begin
             if (mul_done) begin
-              logic signed [31:0] ratio;
-              ratio = 32'(product >> 24);
               ratio_q <= offset_q8_q < 0 ? -ratio : ratio;
               mul_started_q <= 1'b0;
               state_q <= HoRate;
@@ -297,10 +316,6 @@ module sx_search_handover
           // Code rate with the code Doppler of the offset from the centre
           HoRate: begin
             if (mul_done) begin
-              logic signed [34:0] delta;
-              logic signed [34:0] rate;
-              delta = 35'(product >> 32);
-              rate  = 35'(job_i.code_rate) + (ratio_q < 0 ? -delta : delta);
               if (rate < 0) begin
                 code_rate_q <= '0;
               end else if (rate > 35'(MaxCodeRate)) begin
@@ -315,8 +330,6 @@ module sx_search_handover
 
           HoFreq: begin
             if (mul_done) begin
-              logic signed [CarrFreqW-1:0] freq;
-              freq = CarrFreqW'(product >> 16);
               carr_freq_q <= freq_q8_q < 0 ? -freq : freq;
               mul_started_q <= 1'b0;
               state_q <= HoElapsed;
@@ -334,8 +347,6 @@ module sx_search_handover
           // A negative elapsed time counts back from the modulus
           HoModulo: begin
             if (mod_done) begin
-              logic [ModDenW-1:0] phase;
-              phase = elapsed_q < 0 && remainder != '0 ? modulus - remainder : remainder;
               chip_q <= ChipW'(phase >> 32);
               frac_q <= phase[CodeFracW-1:0];
               mul_started_q <= 1'b0;
@@ -362,13 +373,6 @@ module sx_search_handover
                   state_q   <= HoSend;
                 end
               end else begin
-                logic accepted;
-                logic halt;
-                logic [3:0] written;
-                accepted = rsp_i.status == AdmitAccepted;
-                halt = !accepted || ((stop_q || abort_i) && step_q != StepEnable);
-                written = step_q < StepW'(HandoverWords) ? '0 :
-                  4'(step_q - StepW'(HandoverWords)) + 4'(accepted);
                 if (accepted && step_q < StepW'(HandoverWords)) begin
                   saved_q[step_q[2:0]] <= rsp_i.data;
                 end

@@ -94,7 +94,7 @@ module sx_search_queue
           head_slot_o[c]  = SearchSlotW'(s);
         end
       end
-      head_more_o[c] = !$onehot0(queued[c]);
+      head_more_o[c] = (queued[c] & (queued[c] - 1'b1)) != '0;
       head_job_o[c]  = job_q[c][head_slot_o[c]];
       head_cost_o[c] = cost_q[c][head_slot_o[c]];
     end

@@ -254,8 +254,9 @@ field             value
 ``grid_sum``      sum of all searched cells
 ``peak_phase``    phase index ``i*`` of the peak
 ``peak_bin``      bin index ``b*`` of the peak
-``code_phase``    refined phase in 2^-8 decimated samples, clamped
-``doppler``       refined frequency in 2^-8 Hz, clamped
+``code_phase``    refined phase in 2^-8 decimated samples, clamped (0 when
+                  the job ended before the threshold test)
+``doppler``       refined frequency in 2^-8 Hz, clamped (0 likewise)
 ``snap_start``    raw index of the snapshot's first sample
 ``capture``       capture number of the snapshot searched
 ================  ============================================================

@@ -313,8 +313,8 @@ module sx_search_core
                 grid_sum: grid_sum,
                 peak_phase: peak_phase,
                 peak_bin: peak_bin,
-                code_phase: code_phase,
-                doppler: doppler,
+                code_phase: tested_q ? code_phase : '0,
+                doppler: tested_q ? doppler : '0,
                 snap_start: snap_start,
                 capture: capture_q
             };

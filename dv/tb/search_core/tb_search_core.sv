@@ -343,6 +343,10 @@ module tb_search_core;
       $display("%s: result %0d cycles after the cancel", name, done_cycle - cancel_cycle + 1);
     end
     if (!last_result.cancelled) fail({name, ": result not flagged cancelled"});
+    if ((state == StCapture || state == StGrid) &&
+        (last_result.code_phase != 0 || last_result.doppler != 0)) begin
+      fail({name, ": untested job reports a refined point"});
+    end
     if (last_result.detected) fail({name, ": cancelled result flagged detected"});
     if (capture && !last_result.invalid_snap)
       fail({name, ": cancelled capture not flagged invalid"});
@@ -555,6 +559,9 @@ module tb_search_core;
       wait_result(count);
       if (!last_result.invalid_snap || last_result.cancelled || last_result.detected) begin
         fail("snapshot_cut: result not flagged invalid alone");
+      end
+      if (last_result.code_phase != 0 || last_result.peak != 0) begin
+        fail("snapshot_cut: result carries a grid point");
       end
       if (done_cycle - cycle > 0) fail("snapshot_cut: result late");
       $display("snapshot_cut: invalid snapshot reported");

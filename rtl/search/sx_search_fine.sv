@@ -37,6 +37,7 @@ module sx_search_fine
     FineRoot,
     FineDivide,
     FineScale,
+    FineSum,
     FineDone
   } fine_state_e;
 
@@ -64,6 +65,8 @@ module sx_search_fine
   logic root_start;
   logic signed [31:0] whole;
   logic [31:0] part;
+  logic signed [31:0] whole_q;
+  logic [31:0] part_q;
   logic div_start;
 
   sx_search_fft u_fft (
@@ -149,6 +152,8 @@ module sx_search_fine
       bin_q   <= '0;
       delta_q <= '0;
       fine_q  <= '0;
+      whole_q <= '0;
+      part_q  <= '0;
       done_o  <= 1'b0;
     end else begin
       done_o <= 1'b0;
@@ -190,7 +195,13 @@ module sx_search_fine
 
           // (k + delta) * 16000 with delta in 2^-16, k signed
           FineScale: begin
-            fine_q  <= negative ? whole - $signed(part) : whole + $signed(part);
+            whole_q <= whole;
+            part_q  <= part;
+            state_q <= FineSum;
+          end
+
+          FineSum: begin
+            fine_q  <= negative ? whole_q - $signed(part_q) : whole_q + $signed(part_q);
             state_q <= FineDone;
           end
 

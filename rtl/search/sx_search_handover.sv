@@ -51,6 +51,7 @@ module sx_search_handover
   typedef enum logic [3:0] {
     HoIdle,
     HoSetup,
+    HoSince,
     HoRatio,
     HoRate,
     HoFreq,
@@ -95,7 +96,7 @@ module sx_search_handover
   logic [ModNumW-1:0] phase_num_q;
   logic mul_started_q;
   logic signed [33:0] total;
-  logic [SampleCountW-1:0] since;
+  logic [SampleCountW-1:0] since_q;
   logic signed [31:0] ratio;
   logic signed [34:0] delta;
   logic signed [34:0] rate;
@@ -232,7 +233,6 @@ module sx_search_handover
   // Step arithmetic
   always_comb begin
     total = 34'(result_i.doppler) + (fine_valid_i ? 34'(fine_hz_i) : '0);
-    since = {block_q, 8'b0} - result_i.snap_start;
     ratio = 32'(product >> 24);
     delta = 35'(product >> 32);
     rate = 35'(job_i.code_rate) + (ratio_q < 0 ? -delta : delta);
@@ -252,6 +252,7 @@ module sx_search_handover
       freq_q8_q     <= '0;
       offset_q8_q   <= '0;
       elapsed_q     <= '0;
+      since_q       <= '0;
       code_rate_q   <= '0;
       carr_freq_q   <= '0;
       ratio_q       <= '0;
@@ -288,7 +289,6 @@ module sx_search_handover
             if (start_i) begin
               block_q       <= count_i[SampleCountW-1:8] + BlockW'(MarginBlocks);
               freq_q8_q     <= total;
-              offset_q8_q   <= total - (34'(job_i.center_hz) <<< 8);
               attempted_q   <= 1'b0;
               outcome_q     <= AdmitAccepted;
               refused_q     <= StepNone;
@@ -299,9 +299,15 @@ module sx_search_handover
             end
           end
 
-          // Time from the code phase to the start block in 2^-8 raw samples
           HoSetup: begin
-            elapsed_q <= $signed({2'b00, since, 8'b0}) - 50'($signed(result_i.code_phase) * 4);
+            offset_q8_q <= freq_q8_q - (34'(job_i.center_hz) <<< 8);
+            since_q     <= {block_q, 8'b0} - result_i.snap_start;
+            state_q     <= HoSince;
+          end
+
+          // Time from the code phase to the start block in 2^-8 raw samples
+          HoSince: begin
+            elapsed_q <= $signed({2'b00, since_q, 8'b0}) - 50'($signed(result_i.code_phase) * 4);
             state_q   <= HoRatio;
           end
 

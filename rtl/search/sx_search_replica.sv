@@ -39,6 +39,7 @@ module sx_search_replica
     RepIdle,
     RepMultiply,
     RepRound,
+    RepCarry,
     RepSplit,
     RepModulo,
     RepPlace,
@@ -71,7 +72,8 @@ module sx_search_replica
   logic mul_done;
   logic [ProductW-1:0] product;
   logic [31:0] offset_magnitude;
-  logic [52:0] rounded;
+  logic [32:0] rounded_low;
+  logic round_carry_q;
   logic [LenW-1:0] code_len;
   logic [LenW:0] mod_trial;
   logic [32:0] frac_sum;
@@ -113,8 +115,8 @@ module sx_search_replica
   // The replica position of sample n is ceil((256 n + 96 - p8) R / 256), so
   // with the offset y = p8 - 96 - 256 n0 the first position is
   // -floor(y R / 256) for y >= 0 and ceil(|y| R / 256) otherwise.
-  assign rounded   = product[ProductW-1:8] + 53'(behind_q && product[7:0] != '0);
-  assign mod_trial = {remainder_q, whole_q[WholeW-1]} - {1'b0, code_len};
+  assign rounded_low = {1'b0, product[39:8]} + 33'(behind_q && product[7:0] != '0);
+  assign mod_trial   = {remainder_q, whole_q[WholeW-1]} - {1'b0, code_len};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,6 +127,7 @@ module sx_search_replica
       rate_q <= '0;
       behind_q <= 1'b0;
       rounded_q <= '0;
+      round_carry_q <= 1'b0;
       whole_q <= '0;
       frac_q <= '0;
       mod_count_q <= '0;
@@ -149,8 +152,13 @@ module sx_search_replica
             end
           end
           RepRound: begin
-            rounded_q <= rounded;
-            state_q   <= RepSplit;
+            rounded_q[31:0] <= rounded_low[31:0];
+            round_carry_q <= rounded_low[32];
+            state_q <= RepCarry;
+          end
+          RepCarry: begin
+            rounded_q[52:32] <= product[ProductW-1:40] + 21'(round_carry_q);
+            state_q <= RepSplit;
           end
           RepSplit: begin
             if (behind_q) begin

@@ -845,7 +845,8 @@ module tb_search;
     check(absolute(share - target) <= 0.05 * target, "client 1 share off its weight by over 5%");
   endtask
 
-  // A flooding client and an idle one that submits now and then
+  // A client flooding with large jobs and an idle one that now and then
+  // submits a maximal job, whose debt must be paid off while it is idle
   task automatic victim_latency(int jobs);
     int slot;
     weight[0] = 8'd1;
@@ -854,13 +855,13 @@ module tb_search;
     latency_bound = longint'(MaxJobCost) * CyclesPerStep + 4000;
     latency_max   = 0;
     while (served_jobs[1] < jobs) begin
-      while (queued_count(0) < 6) submit(0, make_job(0, 0, 0, 0, 1, 2), slot);
+      while (queued_count(0) < 6) submit(0, make_job(0, 0, 0, 1, 1, 1), slot);
       if (!latency_watch && queued_count(
               1
           ) == 0 && !(running && running_client == 1) && $urandom_range(
               0, 20
           ) == 0) begin
-        submit(1, make_job(1, 0, 0, 0, 1, $urandom_range(0, 2)), slot);
+        submit(1, make_job(1, 0, 0, 0, 1, 2), slot);
         latency_submit = cycle;
         latency_watch  = 1'b1;
       end

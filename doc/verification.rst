@@ -31,6 +31,9 @@ bench             scope
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
                   and the AXI4 manager under backpressure
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
+``search_core``   ``sx_search_core``, written by its designer; a satellite generator,
+                  a code memory with stalls and an integer model of the datapath
+                  from :doc:`search_core`, checked exactly and against the truth
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,
 ``ram``

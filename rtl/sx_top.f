@@ -4,4 +4,5 @@ rtl/common/sx_pkg.sv
 -f rtl/corr/corr.f
 -f rtl/sched/sched.f
 -f rtl/port/port.f
+-f rtl/search/search.f
 rtl/top/sx_top.sv

@@ -12,12 +12,9 @@ lint_off -rule UNDRIVEN -file "syn/asap7_macros_bb.v"
 lint_off -rule UNUSEDSIGNAL -file "syn/asap7_macros_bb.v"
 lint_off -rule DECLFILENAME -file "syn/asap7_macros_bb.v"
 
-// The snapshot tap, the tick latch, the search replica port and the ready
-// of the loop and search command lanes feed units that are not part of the
-// block yet (search engine, tick store, loop engine).
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'snap*"
+// The tick latch and the ready of the loop command lane feed units that are
+// not part of the block yet (tick store, loop engine).
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'tick_*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'search_*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'cmd_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'loop_rec_ready'*"
 

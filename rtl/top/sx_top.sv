@@ -2,8 +2,9 @@
 //
 // Samples enter through the ingest, the scheduler issues one engine visit per
 // channel and block, and closed epochs leave as records through the client
-// ports. The loop and search lanes of the command port stay idle until those
-// units are part of the block.
+// ports. The search engine hands detections over through lane 2 of the
+// command port. The loop lane stays idle until the loop engine is part of the
+// block.
 module sx_top
   import sx_pkg::*;
 (
@@ -144,7 +145,9 @@ module sx_top
   logic          [  CodeWordW-1:0]                code_req_wdata;
   logic                                           code_rsp_valid;
   logic          [  CodeWordW-1:0]                code_rsp_rdata;
+  logic                                           search_req_valid;
   logic                                           search_req_ready;
+  logic          [  CodeAddrW-1:0]                search_req_addr;
   logic                                           search_rsp_valid;
   logic          [  CodeWordW-1:0]                search_rsp_rdata;
 
@@ -200,9 +203,9 @@ module sx_top
       .cost_o        (cost)
   );
 
-  // Loop and search lanes of the command port are idle for now
-  assign cmd_valid[2:1] = '0;
-  assign cmd[2:1]       = '0;
+  // Loop lane of the command port is idle for now
+  assign cmd_valid[1] = 1'b0;
+  assign cmd[1]       = '0;
 
   // Replica and correlator engine
   sx_corr u_corr (
@@ -235,19 +238,27 @@ module sx_top
       .code_req_wdata_i  (code_req_wdata),
       .code_rsp_valid_o  (code_rsp_valid),
       .code_rsp_rdata_o  (code_rsp_rdata),
-      .search_req_valid_i(1'b0),
+      .search_req_valid_i(search_req_valid),
       .search_req_ready_o(search_req_ready),
-      .search_req_addr_i ('0),
+      .search_req_addr_i (search_req_addr),
       .search_rsp_valid_o(search_rsp_valid),
       .search_rsp_rdata_o(search_rsp_rdata)
   );
 
-  // Record inputs and search lane of the ports, idle until the loop and search engines join
+  // Tracking record input of the ports, idle until the loop engine joins
   logic                                                 loop_rec_ready;
-  logic                                                 search_rec_ready;
+
+  // Search jobs, answers and result records
   logic                                                 search_job_valid;
+  logic                                                 search_job_ready;
   srch_req_t                                            search_job;
+  logic                                                 search_answer_valid;
+  srch_rsp_t                                            search_answer;
+  logic      [NumClients-1:0][         SearchSlots-1:0] search_queued;
   logic      [NumClients-1:0][sx_port_pkg::WeightW-1:0] search_weight;
+  logic                                                 search_rec_valid;
+  logic                                                 search_rec_ready;
+  record_t                                              search_rec;
 
   // Client ports and record manager
   sx_port u_port (
@@ -317,20 +328,50 @@ module sx_top
       .trk_rec_valid_i (1'b0),
       .trk_rec_ready_o (loop_rec_ready),
       .trk_rec_i       ('0),
-      .srch_rec_valid_i(1'b0),
+      .srch_rec_valid_i(search_rec_valid),
       .srch_rec_ready_o(search_rec_ready),
-      .srch_rec_i      ('0),
+      .srch_rec_i      (search_rec),
       .srch_req_valid_o(search_job_valid),
-      .srch_req_ready_i(1'b0),
+      .srch_req_ready_i(search_job_ready),
       .srch_req_o      (search_job),
-      .srch_rsp_valid_i(1'b0),
-      .srch_rsp_i      ('0),
-      .srch_queued_i   ('0),
+      .srch_rsp_valid_i(search_answer_valid),
+      .srch_rsp_i      (search_answer),
+      .srch_queued_i   (search_queued),
       .search_weight_o (search_weight)
   );
 
-  // Idle lanes and the search replica port stay quiet
-  `SX_ASSERT_CLK(IdleLanesQuiet, rsp_valid[2:1] == 2'b00, clk_i, core_rst_n)
-  `SX_ASSERT_CLK(SearchPortQuiet, !search_rsp_valid, clk_i, core_rst_n)
+  // Search engine
+  sx_search u_search (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .part_i          (part),
+      .search_weight_i (search_weight),
+      .req_valid_i     (search_job_valid),
+      .req_ready_o     (search_job_ready),
+      .req_i           (search_job),
+      .rsp_valid_o     (search_answer_valid),
+      .rsp_o           (search_answer),
+      .queued_o        (search_queued),
+      .snap_valid_i    (snap_valid),
+      .snap_i          (snap),
+      .snap_cut_i      (snap_cut),
+      .count_i         (sample_count),
+      .code_req_valid_o(search_req_valid),
+      .code_req_ready_i(search_req_ready),
+      .code_req_addr_o (search_req_addr),
+      .code_rsp_valid_i(search_rsp_valid),
+      .code_rsp_rdata_i(search_rsp_rdata),
+      .cmd_valid_o     (cmd_valid[2]),
+      .cmd_ready_i     (cmd_ready[2]),
+      .cmd_o           (cmd[2]),
+      .rsp_valid_i     (rsp_valid[2]),
+      .rsp_i           (rsp),
+      .rec_valid_o     (search_rec_valid),
+      .rec_ready_i     (search_rec_ready),
+      .rec_o           (search_rec)
+  );
+
+  // The idle loop lane stays quiet
+  `SX_ASSERT_CLK(IdleLaneQuiet, !rsp_valid[1], clk_i, core_rst_n)
 
 endmodule

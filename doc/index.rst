@@ -11,5 +11,6 @@ Shaoxing-GNSS baseband
    scheduler
    search
    search_core
+   disc
    verification
    design_review

@@ -31,17 +31,27 @@ bench             scope
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
                   and the AXI4 manager under backpressure
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
+``search``        ``sx_search`` with a stand-in datapath, written by its designer;
+                  queue answers, slot release, deficit round robin picks, share
+                  and start delay, snapshot tags, cancels, fine frequency against
+                  a real-valued DFT, and the hand-over commands and projection
 ``search_core``   ``sx_search_core``, written by its designer; a satellite generator,
                   a code memory with stalls and an integer model of the datapath
                   from :doc:`search_core`, checked exactly and against the truth
+``disc_unit``     ``sx_disc`` with its own CORDIC and divider; CORDIC and divider
+                  against real and wide integer arithmetic, interval sums and
+                  alignment, restarts, overrun, an aligned burst of 95 channels,
+                  a reset in mid-traffic and a code sweep against the method in
+                  real arithmetic
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,
 ``ram``
 ================  ================================================================
 
-The ``sched`` and ``corr_prep`` benches were written by the designers of
-those units, and their expected values come from the reference model or from a
-reference in the bench written from :doc:`engine`. All other benches were
+The ``sched``, ``corr_prep`` and ``disc_unit`` benches were written by the
+designers of those units, and their expected values come from the reference
+model or from a reference in the bench written from :doc:`engine` or
+:doc:`disc`. All other benches were
 written without reading the RTL bodies.
 
 Top-level tests

@@ -9,6 +9,8 @@ Shaoxing-GNSS baseband
    ingest
    engine
    scheduler
+   search
+   search_core
    disc
    verification
    design_review

@@ -33,6 +33,13 @@ bench             scope
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
                   and the AXI4 manager under backpressure
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
+``search``        ``sx_search`` with a stand-in datapath, written by its designer;
+                  queue answers, slot release, deficit round robin picks, share
+                  and start delay, snapshot tags, cancels, fine frequency against
+                  a real-valued DFT, and the hand-over commands and projection
+``search_core``   ``sx_search_core``, written by its designer; a satellite generator,
+                  a code memory with stalls and an integer model of the datapath
+                  from :doc:`search_core`, checked exactly and against the truth
 ``disc_unit``     ``sx_disc`` with its own CORDIC and divider; CORDIC and divider
                   against real and wide integer arithmetic, interval sums and
                   alignment, restarts, overrun, an aligned burst of 95 channels,

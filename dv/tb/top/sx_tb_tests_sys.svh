@@ -1179,7 +1179,7 @@ class sx_tb_test_search_cancel_fft extends sx_tb_test_search;
   endfunction
 endclass
 
-// Client 1 floods its queue, resubmits after every dispatch, cancels and
+// Client 1 keeps its queue full, resubmits after every result, cancels and
 // resubmits, and cycles channel enables, while client 0 keeps one job queued.
 // The clients alternate, so every job captures its own snapshot (8 ms), and a
 // run of 200 jobs would take 1.6 s of simulated time. We run a few jobs, so
@@ -1189,6 +1189,7 @@ endclass
 // queues one job, which must start when the job in service ends.
 class sx_tb_test_search_fairness extends sx_tb_test_search;
   int jobs_per_client = 2;
+  longint first_submit;
   real victim_share = -1.0;
   bit idle_ok;
   int flooder_before_victim = -1;
@@ -1230,6 +1231,7 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
     env.ignore_client[1] = 1'b1;
 
     // Flooder fills its queue, with a cancel and resubmit, then the victim queues
+    first_submit = vifs.ctl.core_cycles;
     for (int k = 0; k < 8; k++) submit_job(1, small_job(1), accepted, last_slot[1]);
     cancel_job(1, last_slot[1], found);
     sx_tb_log::check("cancel of a queued job", found, "JOB_CANCEL of a queued job refused");
@@ -1280,7 +1282,8 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
       longint done = got[0][jobs_per_client].landed;
       flooder_before_victim = 0;
       foreach (got[1][k])
-      if (got[1][k].landed > idle_submit && got[1][k].landed < done) flooder_before_victim++;
+      if (!got[1][k].cancelled() && got[1][k].landed > idle_submit && got[1][k].landed < done)
+        flooder_before_victim++;
     end
     sx_tb_log::check("idle job starts next", flooder_before_victim == 1, $sformatf(
                      "%0d flooder jobs ended between the idle submit and the victim's result",
@@ -1291,13 +1294,16 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
     env.finish();
   endtask
 
-  // Search time per job is the time since the previous result of either client
+  // Search time per job is the time since the previous job end of either
+  // client, or since the first submit. Records of jobs removed from a queue
+  // ran no search and are left out.
   function void measure_share(sx_tb_search_result got[2][$]);
     longint ends[$];
     bit owner[$];
     longint spent[2] = '{0, 0};
     foreach (got[c])
     foreach (got[c][k]) begin
+      if (got[c][k].cancelled()) continue;
       ends.push_back(got[c][k].landed);
       owner.push_back(1'(c));
     end
@@ -1313,7 +1319,9 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
         end
       end
     end
-    for (int i = 1; i < ends.size(); i++) spent[owner[i]] += ends[i] - ends[i-1];
+    for (int i = 0; i < ends.size(); i++) begin
+      spent[owner[i]] += ends[i] - (i == 0 ? first_submit : ends[i-1]);
+    end
     if (spent[0] + spent[1] > 0) victim_share = real'(spent[0]) / real'(spent[0] + spent[1]);
     sx_tb_log::info($sformatf(
                     "search time: client 0 %0d cycles, client 1 %0d cycles, share %0.3f",

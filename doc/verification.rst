@@ -18,7 +18,9 @@ Testbenches
 bench             scope
 ================  ================================================================
 ``top``           ``sx_top`` with AXI4-Lite drivers for both clients, an AXI4
-                  memory with random backpressure and injectable SLVERR, a
+                  memory with random backpressure, a write-response latency
+                  per client and injectable SLVERR that follows each ring's
+                  issue and commit pointers and checks every burst's slot, a
                   front-end driver that can stop the core clock or drop valid,
                   a ring reader that works as software does, the scoreboard and
                   the invariant checkers
@@ -31,14 +33,27 @@ bench             scope
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
                   and the AXI4 manager under backpressure
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
+``search``        ``sx_search`` with a stand-in datapath, written by its designer;
+                  queue answers, slot release, deficit round robin picks, share
+                  and start delay, snapshot tags, cancels, fine frequency against
+                  a real-valued DFT, and the hand-over commands and projection
+``search_core``   ``sx_search_core``, written by its designer; a satellite generator,
+                  a code memory with stalls and an integer model of the datapath
+                  from :doc:`search_core`, checked exactly and against the truth
+``disc_unit``     ``sx_disc`` with its own CORDIC and divider; CORDIC and divider
+                  against real and wide integer arithmetic, interval sums and
+                  alignment, restarts, overrun, an aligned burst of 95 channels,
+                  a reset in mid-traffic and a code sweep against the method in
+                  real arithmetic
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,
 ``ram``
 ================  ================================================================
 
-The ``sched`` and ``corr_prep`` benches were written by the designers of
-those units, and their expected values come from the reference model or from a
-reference in the bench written from :doc:`engine`. All other benches were
+The ``sched``, ``corr_prep`` and ``disc_unit`` benches were written by the
+designers of those units, and their expected values come from the reference
+model or from a reference in the bench written from :doc:`engine` or
+:doc:`disc`. All other benches were
 written without reading the RTL bodies.
 
 Top-level tests
@@ -69,7 +84,40 @@ full_load              exactly 94 units of full-rate and decimated channels of b
                        clients, latency of every dump against its target
 churn                  bulk decimated disables and full-rate enables by one client
                        while the other tracks at full quota, latency on every dump
+sys_burst_latency      94 units with every channel dumping in one round, raw
+                       records, a 500-cycle write response and random AW and W
+                       backpressure: nothing dropped and every dump on time
+sys_slow_client        client 1's ring answers after 2,000 cycles while client 0
+                       runs its peak load at 500 cycles and drops nothing
+sys_error_outstanding  an error response with several bursts outstanding halts
+                       the ring at the last OKAY, and a restart writes on from it
+sys_ring_last_slot     a 16-record ring filled to its last slot with bursts in
+                       flight and slow responses, no unread record overwritten
+sys_slew_freq          a slew and a frequency write before one visit, a frequency
+                       write one visit after a slew, and sixteen slews between
+                       two visits of a decimated channel
+sys_isolation          client 1 cycles enables, fills its ring and gets error
+                       responses while client 0's pages, quota, states and
+                       records are checked throughout
+sys_loop_words         the interval offset in TRACK, LOOP and LOOP_BW with and
+                       without reserved bits, and host control writes dropped
+                       in closed loop and taken again in open loop
+sys_search_handover    a detection handed over to a channel that then tracks
+                       (checked against the satellite and bit-exactly against
+                       the model), and a second one refused by the spent quota
+sys_search_cancel_fft  a fine-frequency job cancelled inside its FFT, timed
+                       from an identical job on the same snapshot
+sys_search_fairness    one client floods, resubmits after dispatch, cancels and
+                       resubmits and cycles enables, while the other keeps a job
+                       queued; its share of search time and the start of a job
+                       queued while idle
 =====================  ==========================================================
+
+At the top level the two clients take turns, so every search job captures
+its own 8 ms snapshot. ``sys_search_fairness`` therefore runs a few jobs, and
+its share is only good to one job over the number of jobs. The 200-job
+figures for both weight settings come from the ``search_unit`` bench, whose
+datapath stand-in does not capture.
 
 Invariant checkers
 ------------------
@@ -77,16 +125,17 @@ Invariant checkers
 The scoreboard checks three invariants on every record.
 
 * Every sample enters each enabled channel's epoch exactly once. The checker
-  follows each channel's epoch count through its dumps, and a step other than
-  one must match the span the model computed for that gap.
+  follows each channel's epoch count through its dumps, and every step must
+  be one plus the dump's skipped count, which only a span dump can carry.
 * All records of one tick carry one sample index. The checker runs on every
   tick record, but the tick issue is not built yet, so it has had no record
   to check. It is not counted as covered.
 * Nothing one client does changes the other's contexts, records or quota.
-  The ``churn``, ``axi_slverr`` and ``ring_window`` tests check the quiet
-  client's records bit-exactly while the other churns, gets error responses or
-  misconfigures its ring. The isolation test under a flooding search client
-  waits for the search engine.
+  The ``churn``, ``axi_slverr``, ``ring_window``, ``sys_slow_client`` and
+  ``sys_isolation`` tests check the quiet client's records bit-exactly while
+  the other churns, gets error responses, misconfigures its ring or lets it
+  fill. ``sys_isolation`` also reads back the quiet client's pages, cost and
+  channel states while the other works.
 
 Planted faults
 --------------

@@ -82,6 +82,7 @@ module sx_loop
   logic record_due;
   logic event_q;
   logic record_q;
+  sample_index_t index_q;
   logic [3:0] outstanding_q;
   chan_t rel_chan;
   logic send_commands;
@@ -151,6 +152,7 @@ module sx_loop
       : calc_cmd;
       event_q <= loss_event;
       record_q <= record_due;
+      index_q <= count_i;
     end
   end
 
@@ -325,7 +327,7 @@ module sx_loop
       rec_o.data[18:12] = rel_chan;
       rec_o.data[22:19] = cur_q.gen;
       rec_o.data[63:32] = chan_state_q.out_of_lock;
-      rec_o.data[103:64] = count_i;
+      rec_o.data[103:64] = index_q;
     end else begin
       rec_o.data[3:0] = RecTracking;
       rec_o.data[5] = cur_q.invalid;
@@ -352,7 +354,7 @@ module sx_loop
       rec_o.data[319:288] = chan_state_q.out_of_lock;
       rec_o.data[367:320] = cmd_q.carr_freq;
       rec_o.data[415:384] = cmd_q.code_rate;
-      rec_o.data[455:416] = count_i;
+      rec_o.data[455:416] = index_q;
     end
   end
 

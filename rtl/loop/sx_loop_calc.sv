@@ -505,8 +505,8 @@ module sx_loop_calc
     end
   end
 
-  // Divider operands: the denominator keeps 24 significant bits, and the
-  // quotient has 8 fraction bits
+  // Divider operands: the denominator keeps 16 significant bits, and the
+  // quotient has 16 fraction bits
   always_ff @(posedge clk_i) begin
     if (state_q == StScale) begin
       logic signed [IntegW-1:0] den;
@@ -518,10 +518,10 @@ module sx_loop_calc
         den = '0;
       end
       length = bit_length(den);
-      shift  = length > 7'd24 ? length - 7'd24 : 7'd0;
+      shift = length > 7'd16 ? length - 7'd16 : 7'd0;
       den_q <= DivDenW'(den >> shift);
       num = value_q[VPNum] >> shift;
-      num_q <= |num[IntegW-1:MulAW-8] ? {MulAW{1'b1}} : {num[MulAW-9:0], 8'd0};
+      num_q <= |num[IntegW-1:MulAW-16] ? {MulAW{1'b1}} : {num[MulAW-17:0], 16'd0};
     end
     if (state_q == StDivWait && div_rsp_valid_i) begin
       quot_q <= div_rsp_quot_i;

@@ -68,8 +68,8 @@ package sx_loop_pkg;
   localparam logic [CodeRateW-1:0] NominalCodeRate = 32'd107374182;
   localparam logic [CodeRateW-1:0] MaxCodeRate = 32'h07FF_FFFF;
 
-  // C/N0: 10 log10(2) in 2^-16, and 10 log10(1.023e6 / 256) in 2^-8 dB
+  // C/N0: 10 log10(2) in 2^-16, and 10 log10(1.023e6 / 2^16) in 2^-8 dB
   localparam logic [MulBW-1:0] DbPerOctave = 32'd197283;
-  localparam int signed Cn0Offset = 9220;
+  localparam int signed Cn0Offset = 3055;
 
 endpackage

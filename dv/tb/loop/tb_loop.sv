@@ -1,0 +1,633 @@
+// Unit bench of sx_loop against the double-precision model in tb_loop_pkg
+
+`timescale 1ps / 1ps
+
+module tb_loop;
+
+  import sx_pkg::*;
+  import tb_loop_pkg::*;
+
+  localparam int unsigned HalfPeriod = 873;
+  localparam int unsigned ChanSplit = 64;
+  localparam int unsigned MaxCyclesPerInterval = 1000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  part_t part;
+  logic in_valid;
+  logic in_ready;
+  disc_out_t in_data;
+  logic div_req_valid;
+  logic div_req_ready;
+  div_req_t div_req;
+  logic div_rsp_valid;
+  logic [DivQuotW-1:0] div_rsp_quot;
+  logic cmd_valid;
+  logic cmd_ready;
+  cmd_t cmd;
+  logic rsp_valid;
+  rsp_t rsp;
+  logic rec_valid;
+  logic rec_ready;
+  record_t rec;
+
+  assign part = '{
+          locked: 1'b1,
+          chan_split: 8'(ChanSplit),
+          quota0: '0,
+          quota1: '0,
+          code_split: '0
+      };
+
+  sx_loop dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .part_i         (part),
+      .count_i        (SampleCountW'(cycle)),
+      .in_valid_i     (in_valid),
+      .in_ready_o     (in_ready),
+      .in_i           (in_data),
+      .div_req_valid_o(div_req_valid),
+      .div_req_ready_i(div_req_ready),
+      .div_req_o      (div_req),
+      .div_rsp_valid_i(div_rsp_valid),
+      .div_rsp_quot_i (div_rsp_quot),
+      .cmd_valid_o    (cmd_valid),
+      .cmd_ready_i    (cmd_ready),
+      .cmd_o          (cmd),
+      .rsp_valid_i    (rsp_valid),
+      .rsp_i          (rsp),
+      .rec_valid_o    (rec_valid),
+      .rec_ready_i    (rec_ready),
+      .rec_o          (rec)
+  );
+
+  task automatic fail(string message);
+    $display("ERROR: cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors >= 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endtask
+
+  // Divider: the shared unit's contract, all ones for a zero divisor or overflow
+  int unsigned div_wait = 0;
+  bit div_busy = 1'b0;
+  logic [DivQuotW-1:0] div_result;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_busy <= 1'b0;
+      div_rsp_valid <= 1'b0;
+      div_req_ready <= 1'b0;
+    end else begin
+      div_rsp_valid <= 1'b0;
+      div_req_ready <= !div_busy && ($urandom_range(3) != 0);
+      if (div_req_valid && div_req_ready) begin
+        logic [DivNumW-1:0] quotient;
+        div_busy <= 1'b1;
+        div_req_ready <= 1'b0;
+        div_wait <= $urandom_range(60, 20);
+        if (div_req.den == '0) begin
+          div_result <= '1;
+        end else begin
+          quotient = div_req.num / DivNumW'(div_req.den);
+          div_result <= quotient > DivNumW'({DivQuotW{1'b1}}) ? '1 : DivQuotW'(quotient);
+        end
+      end else if (div_busy) begin
+        if (div_wait == 0) begin
+          div_busy <= 1'b0;
+          div_rsp_valid <= 1'b1;
+          div_rsp_quot <= div_result;
+        end else begin
+          div_wait <= div_wait - 1;
+        end
+      end
+    end
+  end
+
+  // Command lane: random ready, responses in order, some of them stale
+  int unsigned rsp_delay[$];
+  int unsigned responses_due = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ready <= 1'b0;
+      rsp_valid <= 1'b0;
+      rsp_delay.delete();
+    end else begin
+      cmd_ready <= $urandom_range(9) < 7;
+      rsp_valid <= 1'b0;
+      if (cmd_valid && cmd_ready) begin
+        rsp_delay.push_back($urandom_range(6, 2));
+      end
+      foreach (rsp_delay[i]) begin
+        if (rsp_delay[i] > 0) rsp_delay[i]--;
+      end
+      if (rsp_delay.size() > 0 && rsp_delay[0] == 0) begin
+        void'(rsp_delay.pop_front());
+        rsp_valid <= 1'b1;
+        rsp.src <= SrcLoop;
+        rsp.status <= $urandom_range(3) == 0 ? AdmitStale : AdmitAccepted;
+        rsp.data <= '0;
+      end
+    end
+  end
+
+  // Record sink
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_ready <= 1'b0;
+    end else begin
+      rec_ready <= $urandom_range(4) != 0;
+    end
+  end
+
+  // Scoreboard
+  loop_model model = new();
+  expect_t cmd_queue[$];
+  expect_t rec_queue[$];
+  bit rec_is_event[$];
+  longint unsigned rec_pushed[$];
+  int unsigned cmd_word = 0;
+  logic [31:0] freq_low;
+  real last_freq_hz[NumChannels];
+  real last_code_rate[NumChannels];
+  int unsigned event_count = 0;
+  int unsigned tracking_count = 0;
+  real last_cn0_db[NumChannels];
+
+  function automatic logic [ChanW-1:0] relative(disc_out_t in);
+    return in.client ? ChanW'(in.chan - ChanSplit) : in.chan;
+  endfunction
+
+  function automatic real freq_tolerance(real hz);
+    return 0.002 + 1.0e-7 * (hz < 0.0 ? -hz : hz);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) begin
+      expect_t e;
+      if (cmd_queue.size() == 0) begin
+        fail($sformatf("unexpected command to channel %0d", cmd.chan));
+      end else begin
+        e = cmd_queue[0];
+        check(cmd.src == SrcLoop && cmd.op == OpCtlWrite, "command source or op");
+        check(cmd.chan == e.in.chan && cmd.client == e.in.client, $sformatf(
+              "command channel %0d, expected %0d", cmd.chan, e.in.chan));
+        check(cmd.gen == e.in.gen, $sformatf(
+              "command generation %0d, expected %0d", cmd.gen, e.in.gen));
+        unique case (cmd_word)
+          0: begin
+            check(cmd.word == RegFreqLo, "first write is not FREQ_LO");
+            freq_low = cmd.data;
+            cmd_word = 1;
+          end
+          1: begin
+            logic signed [CarrFreqW-1:0] word;
+            real hz;
+            check(cmd.word == RegFreqHi, "second write is not FREQ_HI");
+            check(cmd.data[31:16] == '0, "FREQ_HI reserved bits set");
+            word = {cmd.data[15:0], freq_low};
+            hz   = real'(word) / WordPerHz;
+            check((hz - e.freq_hz) <= freq_tolerance(e.freq_hz
+                  ) && (e.freq_hz - hz) <= freq_tolerance(e.freq_hz), $sformatf(
+                  "channel %0d frequency %f Hz, model %f Hz", e.in.chan, hz, e.freq_hz));
+            last_freq_hz[e.in.chan] = hz;
+            cmd_word = 2;
+          end
+          default: begin
+            real rate;
+            check(cmd.word == RegCodeRate, "third write is not CODE_RATE");
+            rate = real'(cmd.data);
+            check(rate - e.code_rate <= 3.0 && e.code_rate - rate <= 3.0, $sformatf(
+                  "channel %0d code rate %0d, model %f", e.in.chan, cmd.data, e.code_rate));
+            last_code_rate[e.in.chan] = rate;
+            cmd_word = 0;
+            void'(cmd_queue.pop_front());
+          end
+        endcase
+      end
+    end
+  end
+
+  task automatic check_tracking(logic [RecordW-1:0] d, expect_t e, longint unsigned pushed);
+    disc_out_t in;
+    logic signed [CarrFreqW-1:0] word;
+    real hz;
+    real cn0;
+    in = e.in;
+    check(d[3:0] == RecTracking && d[4] == 1'b0, "tracking record type");
+    check(d[5] == in.invalid && d[6] == in.saturated, "tracking invalid or saturated flag");
+    if (e.lock_sure) begin
+      check(d[7] == e.locked, $sformatf("channel %0d lock %0d, model %0d", in.chan, d[7], e.locked
+            ));
+      check(d[319:288] == e.out_of_lock, $sformatf(
+            "channel %0d out of lock %0d, model %0d", in.chan, d[319:288], e.out_of_lock));
+    end
+    check(d[8] == in.trk.loop.closed && d[11:9] == in.taps_n, "tracking closed or N");
+    check(d[18:12] == relative(in) && d[22:19] == in.gen, "tracking channel or generation");
+    check(d[26:23] == in.code_case && d[27] == in.freq_valid && d[28] == in.first,
+          "tracking case, frequency valid or first");
+    check(d[29] == e.cn0_valid && d[31:30] == '0, "tracking C/N0 valid");
+    check(d[63:32] == in.epoch, "tracking epoch");
+    check($signed(d[95:64]) == 32'(in.prompt_i) && $signed(d[127:96]) == 32'(in.prompt_q),
+          "tracking prompt");
+    check($signed(d[159:128]) == 32'(in.data_i) && $signed(d[191:160]) == 32'(in.data_q),
+          "tracking data arm");
+    check(d[207:192] == in.code_err && d[223:208] == in.phase_err && d[239:224] == in.freq_err,
+          "tracking discriminator outputs");
+    cn0 = real'(d[255:240]) / 256.0;
+    if (e.cn0_valid) begin
+      check(cn0 - e.cn0_db <= 0.1 && e.cn0_db - cn0 <= 0.1, $sformatf(
+            "channel %0d C/N0 %f dB-Hz, model %f", in.chan, cn0, e.cn0_db));
+      last_cn0_db[in.chan] = cn0;
+    end
+    check(d[287:256] == 32'(in.peak_env), "tracking peak envelope");
+    word = d[367:320];
+    hz   = real'(word) / WordPerHz;
+    check((hz - e.freq_hz) <= freq_tolerance(e.freq_hz) && (e.freq_hz - hz) <= freq_tolerance(
+          e.freq_hz), $sformatf("record frequency %f Hz, model %f Hz", hz, e.freq_hz));
+    check(real'(d[415:384]) - e.code_rate <= 3.0 && e.code_rate - real'(d[415:384]) <= 3.0,
+          "record code rate");
+    check(64'(d[455:416]) >= pushed && 64'(d[455:416]) <= cycle, "tracking sample index");
+    check(d[383:368] == '0 && d[511:456] == '0, "tracking reserved bits");
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && rec_ready) begin
+      if (rec_queue.size() == 0) begin
+        fail("unexpected record");
+      end else begin
+        expect_t e;
+        bit is_event;
+        longint unsigned pushed;
+        e = rec_queue.pop_front();
+        is_event = rec_is_event.pop_front();
+        pushed = rec_pushed.pop_front();
+        check(rec.client == e.in.client, "record client");
+        if (is_event) begin
+          event_count++;
+          check(
+              rec.data[3:0] == RecEvent && rec.data[11:8] == 4'd5, $sformatf(
+              "expected a loss-of-lock event on channel %0d, got type %0d", e.in.chan, rec.data[3:0]
+              ));
+          check(rec.data[18:12] == relative(e.in) && rec.data[22:19] == e.in.gen,
+                "event channel or generation");
+          check(rec.data[63:32] == e.out_of_lock, $sformatf(
+                "event count %0d, model %0d", rec.data[63:32], e.out_of_lock));
+          check(64'(rec.data[103:64]) >= pushed && 64'(rec.data[103:64]) <= cycle,
+                "event sample index");
+          check(rec.data[7:4] == '0 && rec.data[31:23] == '0 && rec.data[511:104] == '0,
+                "event reserved bits");
+        end else begin
+          tracking_count++;
+          check_tracking(rec.data, e, pushed);
+        end
+      end
+    end
+  end
+
+  // Driver
+  task automatic send(disc_out_t d);
+    expect_t e;
+    e = model.step(d);
+    if (e.closed) cmd_queue.push_back(e);
+    if (e.loss_event) begin
+      rec_queue.push_back(e);
+      rec_is_event.push_back(1'b1);
+      rec_pushed.push_back(cycle);
+    end
+    if (e.record) begin
+      rec_queue.push_back(e);
+      rec_is_event.push_back(1'b0);
+      rec_pushed.push_back(cycle);
+    end
+    @(negedge clk);
+    in_valid = 1'b1;
+    in_data  = d;
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    @(negedge clk);
+    in_valid = 1'b0;
+    in_data  = '0;
+  endtask
+
+  task automatic drain(int unsigned limit);
+    int unsigned waited = 0;
+    while (cmd_queue.size() != 0 || rec_queue.size() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("outputs still missing after %0d cycles", limit));
+        cmd_queue.delete();
+        rec_queue.delete();
+        rec_is_event.delete();
+        rec_pushed.delete();
+        cmd_word = 0;
+        return;
+      end
+    end
+  endtask
+
+  function automatic disc_out_t base_interval(int unsigned chan, gen_t gen);
+    disc_out_t d;
+    d = '0;
+    d.chan = ChanW'(chan);
+    d.client = chan >= ChanSplit;
+    d.gen = gen;
+    d.taps_n = 3'd3;
+    d.trk.dump_len_m1 = 14'd1022;
+    d.trk.coh_k = 5'd1;
+    d.trk.loop_bw.pll_bw = 10'd120;
+    d.trk.loop_bw.dll_bw = 10'd128;
+    d.trk.loop.cn0_len_m1 = 6'd9;
+    d.code_rate = 32'd107374182;
+    d.code_case = 4'd5;
+    return d;
+  endfunction
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic real wrap(real cycles);
+    return cycles - $floor(cycles + 0.5);
+  endfunction
+
+  function automatic int clamp16(real value);
+    if (value > 32767.0) return 32767;
+    if (value < -32768.0) return -32768;
+    return $rtoi(value >= 0.0 ? value + 0.5 : value - 0.5);
+  endfunction
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom_range(1_000_000, 1))) / 1_000_001.0;
+    u2 = (real'($urandom_range(1_000_000, 0))) / 1_000_001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  // Closed carrier and code loop around a simulated signal. The signal's
+  // carrier is f0 + df + rate t, and the replica starts at f0 with a code
+  // phase error of code0 chips.
+  task automatic run_plant(string name, int unsigned chan, gen_t gen, bit third, bit fll,
+                           int unsigned pll_code, int unsigned fll_code, int unsigned coh_k,
+                           real f0, real df, real rate, real code0, int unsigned intervals,
+                           output real phase_out, output real freq_out, output real code_out);
+    disc_out_t d;
+    real t;
+    real period;
+    real theta;
+    real theta_prev;
+    real f_nco;
+    real f_true;
+    real code_err;
+    real chip_rate;
+    real amplitude;
+    theta = 0.0;
+    theta_prev = 0.0;
+    f_nco = f0;
+    code_err = code0;
+    chip_rate = 2.0 ** 32 / 40.0;
+    amplitude = 2.0 ** 20;
+    period = real'(coh_k) * 1023.0 / ChipRate;
+    t = 0.0;
+    for (int unsigned k = 0; k < intervals; k++) begin
+      f_true = f0 + df + rate * t;
+      theta = theta + (f_true - f_nco) * period;
+      code_err = code_err + ((ChipRate + f_true / 1540.0) - chip_rate / CodeLsbPerChipRate) *
+          period;
+      t += period;
+
+      d = base_interval(chan, gen);
+      d.first = k == 0;
+      d.epoch = 32'(k * coh_k);
+      d.trk.coh_k = 5'(coh_k);
+      d.trk.loop.closed = 1'b1;
+      d.trk.loop.third = third;
+      d.trk.loop.fll = fll;
+      d.trk.loop.trk_rec = 1'b1;
+      d.trk.loop.rec_every_m1 = 4'd4;
+      d.trk.loop_bw.pll_bw = 10'(pll_code);
+      d.trk.loop_bw.fll_bw = 10'(fll_code);
+      d.carr_freq = CarrFreqW'(longint'(f_nco * WordPerHz));
+      d.code_rate = 32'($rtoi(chip_rate));
+      d.prompt_i = CohW'($rtoi(amplitude * $cos(6.283185307179586 * theta)));
+      d.prompt_q = CohW'($rtoi(amplitude * $sin(6.283185307179586 * theta)));
+      d.peak_env = EnvW'($rtoi(amplitude));
+      d.phase_err = 16'(clamp16(wrap(theta) * 65536.0));
+      d.freq_valid = k != 0;
+      d.freq_err = 16'(clamp16(wrap(theta - theta_prev) * 65536.0));
+      d.code_err = 16'(clamp16(code_err * 4096.0));
+      theta_prev = theta;
+      send(d);
+      drain(4000);
+      f_nco = last_freq_hz[chan];
+      chip_rate = last_code_rate[chan];
+    end
+    phase_out = wrap(theta);
+    freq_out  = f_nco - (f0 + df + rate * t);
+    code_out  = code_err;
+    $display(
+        "%s: after %0d intervals phase error %f cycle, frequency error %f Hz, code error %f chip",
+        name, intervals, phase_out, freq_out, code_out);
+  endtask
+
+  // Open-loop channel with noisy prompts at a set C/N0
+  task automatic run_cn0(int unsigned chan, gen_t gen, int unsigned coh_k, int unsigned len,
+                         real cn0_db, int unsigned intervals);
+    disc_out_t d;
+    real period;
+    real sigma;
+    real amplitude;
+    period = real'(coh_k) * 1023.0 / ChipRate;
+    sigma = 30000.0;
+    amplitude = sigma * $sqrt(2.0 * period * (10.0 ** (cn0_db / 10.0)));
+    for (int unsigned k = 0; k < intervals; k++) begin
+      d = base_interval(chan, gen);
+      d.first = k == 0;
+      d.epoch = 32'(k * coh_k);
+      d.trk.coh_k = 5'(coh_k);
+      d.trk.loop.cn0_len_m1 = 6'(len - 1);
+      d.trk.loop.trk_rec = 1'b1;
+      d.carr_freq = CarrFreqW'(longint'(-2345.5 * WordPerHz));
+      d.prompt_i = CohW'($rtoi(amplitude + sigma * gauss()));
+      d.prompt_q = CohW'($rtoi(sigma * gauss()));
+      d.phase_err = 16'($urandom_range(2000)) - 16'd1000;
+      d.code_err = 16'($urandom_range(400)) - 16'd200;
+      send(d);
+    end
+    drain(20000);
+    $display("C/N0 at %0.1f dB-Hz, %0d ms, %0d intervals: estimate %f dB-Hz", cn0_db, coh_k, len,
+             last_cn0_db[chan]);
+    check(last_cn0_db[chan] > cn0_db - 1.5 && last_cn0_db[chan] < cn0_db + 1.5, $sformatf(
+          "C/N0 estimate %f dB-Hz far from %f", last_cn0_db[chan], cn0_db));
+  endtask
+
+  // Locked, then quadrature-heavy prompts, then locked again
+  task automatic run_loss_of_lock(int unsigned chan, gen_t gen);
+    disc_out_t   d;
+    int unsigned events_before;
+    events_before = event_count;
+    for (int unsigned k = 0; k < 90; k++) begin
+      bit lost;
+      lost = (k >= 20 && k < 50) || k >= 70;
+      d = base_interval(chan, gen);
+      d.first = k == 0;
+      d.epoch = 32'(k);
+      d.trk.loop.closed = 1'b1;
+      d.trk.loop.trk_rec = 1'b1;
+      d.trk.loop.lol_limit = 8'd6;
+      d.carr_freq = CarrFreqW'(longint'(500.0 * WordPerHz));
+      d.prompt_i = lost ? CohW'(40000) : CohW'(900000);
+      d.prompt_q = lost ? CohW'(-700000) : CohW'(30000);
+      d.phase_err = 16'(k % 7) - 16'd3;
+      if (k == 60) d.invalid = 1'b1;
+      send(d);
+    end
+    drain(20000);
+    check(event_count - events_before == 2, $sformatf(
+          "%0d loss-of-lock events, expected 2", event_count - events_before));
+  endtask
+
+  // Every channel finishes an interval in one round
+  task automatic run_burst(int unsigned count);
+    longint unsigned start;
+    longint unsigned span;
+    disc_out_t d;
+    start = cycle;
+    for (int unsigned c = 0; c < count; c++) begin
+      d = base_interval(c, gen_t'($urandom));
+      d.first = 1'($urandom_range(1));
+      d.epoch = $urandom;
+      d.invalid = $urandom_range(9) == 0;
+      d.trk.coh_k = 5'($urandom_range(20, 1));
+      d.trk.dump_len_m1 = $urandom_range(1) != 0 ? 14'd1022 : 14'd4091;
+      d.trk.loop.closed = 1'($urandom_range(1));
+      d.trk.loop.third = 1'($urandom_range(1));
+      d.trk.loop.fll = 1'($urandom_range(1));
+      d.trk.loop.trk_rec = 1'($urandom_range(1));
+      d.trk.loop.cn0_len_m1 = 6'($urandom_range(3));
+      d.trk.loop_bw.pll_bw = 10'($urandom_range(160, 8));
+      d.trk.loop_bw.fll_bw = 10'($urandom_range(80));
+      d.trk.loop_bw.dll_bw = 10'($urandom_range(1023));
+      d.carr_freq = CarrFreqW'(longint'((real'($urandom_range(10000)) - 5000.0) * WordPerHz));
+      d.prompt_i = CohW'($urandom_range(2_000_000)) - CohW'(1_000_000);
+      d.prompt_q = CohW'($urandom_range(2_000_000)) - CohW'(1_000_000);
+      d.phase_err = 16'($urandom_range(16000)) - 16'd8000;
+      d.freq_valid = 1'($urandom_range(1));
+      d.freq_err = 16'($urandom_range(8000)) - 16'd4000;
+      d.code_err = 16'($urandom_range(2000)) - 16'd1000;
+      d.saturated = $urandom_range(7) == 0;
+      send(d);
+    end
+    drain(count * MaxCyclesPerInterval);
+    repeat (20) @(posedge clk);
+    span = cycle - start;
+    $display("burst of %0d intervals served in %0d cycles, %0d per interval", count, span,
+             span / longint'(count));
+    check(span < count * MaxCyclesPerInterval, "burst slower than the interval budget");
+  endtask
+
+  initial begin
+    real phase_error;
+    real freq_error;
+    real code_error;
+    in_valid = 1'b0;
+    in_data  = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      last_freq_hz[c] = 0.0;
+      last_code_rate[c] = 0.0;
+      last_cn0_db[c] = 0.0;
+    end
+    repeat (3) @(posedge clk);
+    #(HalfPeriod / 2) rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Second-order PLL, 15 Hz, on a 5 Hz frequency step
+    run_plant("second order step", 5, 4'd3, 1'b0, 1'b0, 120, 0, 1, 1000.0, 5.0, 0.0, 0.25, 600,
+              phase_error, freq_error, code_error);
+    check(magnitude(phase_error) < 0.002 && magnitude(freq_error) < 0.01 && magnitude(code_error
+          ) < 0.005, "second-order loop did not settle on the step");
+
+    // Third-order PLL, 18 Hz, with 8 Hz FLL assist on a 20 Hz step and a 30 Hz/s ramp
+    run_plant("third order ramp", 70, 4'd9, 1'b1, 1'b1, 144, 64, 4, -1500.0, 20.0, 30.0, -0.3, 400,
+              phase_error, freq_error, code_error);
+    check(magnitude(phase_error) < 0.01 && magnitude(freq_error) < 0.1 && magnitude(code_error
+          ) < 0.01, "third-order loop did not settle on the ramp");
+
+    // Second-order PLL with first-order FLL assist, 40 Hz frequency error
+    run_plant("second order with FLL", 30, 4'd1, 1'b0, 1'b1, 80, 40, 2, 250.0, 40.0, 0.0, 0.1, 300,
+              phase_error, freq_error, code_error);
+    check(magnitude(phase_error) < 0.005 && magnitude(freq_error) < 0.05,
+          "FLL-assisted loop did not settle");
+
+    // C/N0 at two levels and coherent times
+    run_cn0(9, 4'd5, 1, 50, 40.0, 300);
+    run_cn0(10, 4'd6, 20, 10, 30.0, 60);
+    run_cn0(11, 4'd7, 4, 20, 45.0, 80);
+
+    // Loss of lock, twice, with an invalid interval in between
+    run_loss_of_lock(100, 4'd2);
+
+    // A new generation restarts channel 5 from the engine's frequency
+    run_plant("restart", 5, 4'd4, 1'b0, 1'b0, 120, 0, 1, -800.0, -3.0, 0.0, 0.0, 400, phase_error,
+              freq_error, code_error);
+    check(magnitude(phase_error) < 0.002 && magnitude(freq_error) < 0.01,
+          "restarted loop did not settle");
+
+    // Burst over 95 channels, then a reset in mid-burst
+    run_burst(95);
+    fork
+      run_burst(40);
+      begin
+        repeat ($urandom_range(2500, 500)) @(posedge clk);
+        #(HalfPeriod / 3) rst_n = 1'b0;
+      end
+    join_any
+    repeat (3) @(posedge clk);
+    disable fork;
+    in_valid = 1'b0;
+    cmd_queue.delete();
+    rec_queue.delete();
+    rec_is_event.delete();
+    rec_pushed.delete();
+    cmd_word = 0;
+    model = new();
+    #(HalfPeriod / 2) rst_n = 1'b1;
+    run_burst(95);
+
+    $display("%0d checks, %0d tracking records, %0d loss-of-lock events", checks, tracking_count,
+             event_count);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(64'd2_000_000_000_000);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -9,5 +9,6 @@ Shaoxing-GNSS baseband
    ingest
    engine
    scheduler
+   loop
    verification
    design_review

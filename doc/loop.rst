@@ -259,7 +259,7 @@ Budget
 ------
 
 An update is served in tens of cycles plus the waits on the divider, the
-command lane and the port. The unit bench measures 70 to 80 cycles per interval over a burst of 95 intervals, well
+command lane and the port. The unit bench measures about 80 cycles per interval over a burst of 95 intervals, well
 under the 1,000 cycles allowed, so the discriminator's queue and our own
 four entries absorb a burst of 95 intervals in one round.
 

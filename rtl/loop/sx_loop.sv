@@ -44,6 +44,7 @@ module sx_loop
     StIdle,
     StRead,
     StStart,
+    StLock,
     StCalc,
     StUpdate,
     StWrite,
@@ -70,6 +71,9 @@ module sx_loop
   logic [NumChannels-1:0] known_q;
   logic seed;
   logic seeded_q;
+  logic [LockW-1:0] lock_i_q;
+  logic [LockW-1:0] lock_q_q;
+  logic locked_q;
 
   logic calc_start;
   logic calc_busy;
@@ -184,43 +188,58 @@ module sx_loop
       .div_rsp_quot_i (div_rsp_quot_i)
   );
 
-  // Lock detector, loss of lock and record pacing
+  // Lock detector
   // The filtered |I| and |Q| carry four fraction bits and a time constant of
   // 16 intervals. Lock is declared while |I| exceeds 1.5 |Q|.
+  always_ff @(posedge clk_i) begin
+    if (stage_q == StStart) begin
+      logic [LockW-1:0] in_phase;
+      logic [LockW-1:0] quadrature;
+      in_phase = LockW'(cur_q.prompt_i[CohW-1] ? -LockW'(cur_q.prompt_i) : LockW'(cur_q.prompt_i))
+          << LockFrac;
+      quadrature = LockW'(cur_q.prompt_q[CohW-1] ? -LockW'(cur_q.prompt_q) :
+                              LockW'(cur_q.prompt_q)) << LockFrac;
+      if (seeded_q) begin
+        lock_i_q <= in_phase;
+        lock_q_q <= quadrature;
+      end else begin
+        lock_i_q <= LockW'($signed(
+            {1'b0, chan_state_q.lock_i}
+        ) + ($signed(
+            {1'b0, in_phase} - {1'b0, chan_state_q.lock_i}
+        ) >>> 4));
+        lock_q_q <= LockW'($signed(
+            {1'b0, chan_state_q.lock_q}
+        ) + ($signed(
+            {1'b0, quadrature} - {1'b0, chan_state_q.lock_q}
+        ) >>> 4));
+      end
+    end
+    if (stage_q == StLock) begin
+      locked_q <= {1'b0, lock_i_q, 1'b0} > ({2'b0, lock_q_q} + {1'b0, lock_q_q, 1'b0});
+    end
+  end
+
+  // Loss of lock and record pacing
   always_comb begin
-    logic [LockW-1:0] in_phase;
-    logic [LockW-1:0] quadrature;
-    logic [ LolW-1:0] count;
+    logic [LolW-1:0] count;
 
     next_state = cur_q.invalid ? chan_state_q : calc_state;
     loss_event = 1'b0;
     record_due = 1'b0;
     count = chan_state_q.out_of_lock;
 
-    in_phase   = LockW'(cur_q.prompt_i[CohW-1] ? -LockW'(cur_q.prompt_i) : LockW'(cur_q.prompt_i)) << LockFrac;
-    quadrature = LockW'(cur_q.prompt_q[CohW-1] ? -LockW'(cur_q.prompt_q) : LockW'(cur_q.prompt_q)) << LockFrac;
-
     if (!cur_q.invalid) begin
-      if (seeded_q) begin
-        next_state.lock_i = in_phase;
-        next_state.lock_q = quadrature;
-      end else begin
-        next_state.lock_i = LockW'($signed({1'b0, chan_state_q.lock_i}) +
-                                   ($signed({1'b0, in_phase} - {1'b0, chan_state_q.lock_i}) >>> 4));
-        next_state.lock_q =
-            LockW'($signed({1'b0, chan_state_q.lock_q}) +
-                   ($signed({1'b0, quadrature} - {1'b0, chan_state_q.lock_q}) >>> 4));
-      end
-      next_state.locked = {1'b0, next_state.lock_i, 1'b0} >
-          ({2'b0, next_state.lock_q} + {1'b0, next_state.lock_q, 1'b0});
-
-      if (next_state.locked) begin
+      next_state.lock_i = lock_i_q;
+      next_state.lock_q = lock_q_q;
+      next_state.locked = locked_q;
+      if (locked_q) begin
         count = '0;
       end else if (count != '1) begin
         count = count + 1'b1;
       end
       next_state.out_of_lock = count;
-      loss_event = !next_state.locked && cur_q.trk.loop.lol_limit != '0 &&
+      loss_event = !locked_q && cur_q.trk.loop.lol_limit != '0 &&
           count == LolW'(cur_q.trk.loop.lol_limit);
     end
 
@@ -240,7 +259,8 @@ module sx_loop
     unique case (stage_q)
       StIdle:   if (queue_valid) stage_d = StRead;
       StRead:   stage_d = StStart;
-      StStart:  stage_d = cur_q.invalid ? StUpdate : StCalc;
+      StStart:  stage_d = StLock;
+      StLock:   stage_d = cur_q.invalid ? StUpdate : StCalc;
       StCalc:   if (calc_done) stage_d = StUpdate;
       StUpdate: stage_d = StWrite;
       StWrite: begin
@@ -364,7 +384,7 @@ module sx_loop
   `SX_ASSERT(RecordHeld, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
   `SX_ASSERT(ResponseIsOurs, rsp_valid_i |-> rsp_i.src == SrcLoop && !$isunknown(rsp_i))
   `SX_ASSERT(ResponseExpected, rsp_valid_i |-> outstanding_q != '0 || (cmd_valid_o && cmd_ready_i))
-  `SX_ASSERT(CalcIdleOutsideCalc, calc_busy |-> stage_q == StCalc)
+  `SX_ASSERT(CalcIdleOutsideCalc, calc_busy |-> stage_q inside {StLock, StCalc})
   `SX_ASSERT(CommandsOnlyClosed, cmd_valid_o |-> send_commands)
   `SX_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o)
   `SX_ASSERT_KNOWN(RecValidKnown, rec_valid_o)

@@ -91,6 +91,7 @@ module sx_loop_calc
     StAid,
     StNorm,
     StCn0Mul,
+    StDiff,
     StScale,
     StDivReq,
     StDivWait,
@@ -116,6 +117,11 @@ module sx_loop_calc
   logic mul_valid;
   logic [MulPW-1:0] mul_product;
   logic [MulPW-1:0] shifted;
+  logic [63:0] magnitude;
+  logic scaled_valid_q;
+  logic [63:0] scaled_q;
+  value_e scaled_dest_q;
+  logic scaled_neg_q;
   logic signed [IntegW-1:0] result;
 
   logic third;
@@ -142,6 +148,8 @@ module sx_loop_calc
   logic [SumSqW-1:0] s2_q;
   logic [MulAW-1:0] num_q;
   logic [DivDenW-1:0] den_q;
+  logic signed [IntegW-1:0] diff_q;
+  logic signed [IntegW-1:0] aided_rate_q;
   logic [DivQuotW-1:0] quot_q;
   logic [14:0] log_quot;
   logic [14:0] log_chips;
@@ -335,31 +343,40 @@ module sx_loop_calc
       .tag_o    (tag_out)
   );
 
-  // Product scaling and saturation
+  // Product scaling and saturation, then the sign in a stage of its own
   always_comb begin
-    logic [63:0] magnitude;
     shifted = mul_product >> tag_out.shift;
     unique case (tag_out.sat)
       Sat32:   magnitude = |shifted[MulPW-1:32] ? 64'(32'hFFFF_FFFF) : 64'(shifted[31:0]);
       Sat48:   magnitude = |shifted[MulPW-1:48] ? 64'({48{1'b1}}) : 64'(shifted[47:0]);
       default: magnitude = |shifted[MulPW-1:63] ? {1'b0, {63{1'b1}}} : 64'(shifted[62:0]);
     endcase
-    result = tag_out.neg ? -$signed(magnitude) : $signed(magnitude);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      scaled_valid_q <= 1'b0;
       in_flight_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + 3'(issue) - 3'(mul_valid);
+      scaled_valid_q <= mul_valid;
+      in_flight_q <= in_flight_q + 3'(issue) - 3'(scaled_valid_q);
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (mul_valid) begin
+      scaled_q <= magnitude;
+      scaled_dest_q <= tag_out.dest;
+      scaled_neg_q <= tag_out.neg;
+    end
+  end
+
+  assign result = scaled_neg_q ? -$signed(scaled_q) : $signed(scaled_q);
   assign pipe_empty = in_flight_q == '0;
 
   always_ff @(posedge clk_i) begin
-    if (mul_valid) begin
-      value_q[tag_out.dest] <= result;
+    if (scaled_valid_q) begin
+      value_q[scaled_dest_q] <= result;
     end
   end
 
@@ -408,8 +425,9 @@ module sx_loop_calc
         end
       end
       StAid: begin
-        step_d = 5'd1;
-        if (step_q != '0 && pipe_empty) begin
+        if (step_q == '0 || (step_q == 5'd1 && pipe_empty)) begin
+          step_d = step_q + 5'd1;
+        end else if (step_q == 5'd2) begin
           state_d = cn0_due ? StNorm : StDone;
           step_d  = '0;
         end
@@ -421,9 +439,10 @@ module sx_loop_calc
       StCn0Mul: begin
         step_d = step_q < 5'd2 ? step_q + 5'd1 : step_q;
         if (step_q == 5'd2 && pipe_empty) begin
-          state_d = StScale;
+          state_d = StDiff;
         end
       end
+      StDiff:  state_d = StScale;
       StScale: state_d = StDivReq;
       StDivReq: begin
         if (div_req_ready_i) begin
@@ -477,9 +496,12 @@ module sx_loop_calc
 
   // Code rate from the nominal rate, carrier aiding and the DLL
   always_ff @(posedge clk_i) begin
-    if (state_q == StAid && step_q != '0 && pipe_empty) begin
+    if (state_q == StAid && step_q == 5'd1) begin
+      aided_rate_q <= add_sat(IntegW'(NominalCodeRate), value_q[VPAid]);
+    end
+    if (state_q == StAid && step_q == 5'd2) begin
       logic signed [IntegW-1:0] rate;
-      rate = add_sat(add_sat(IntegW'(NominalCodeRate), value_q[VPAid]), value_q[VPDll]);
+      rate = add_sat(aided_rate_q, value_q[VPDll]);
       if (rate < 0) begin
         code_rate_q <= '0;
       end else if (rate > IntegW'(MaxCodeRate)) begin
@@ -494,7 +516,9 @@ module sx_loop_calc
   always_ff @(posedge clk_i) begin
     if (state_q == StSum && step_q == 5'd0) begin
       s1_q <= state_i.cn0_s1 + SumAbsW'(prompt_i_mag);
-      s2_q <= state_i.cn0_s2 + SumSqW'(value_q[VSqI]) + SumSqW'(value_q[VSqQ]);
+      s2_q <= state_i.cn0_s2 + SumSqW'(value_q[VSqI]);
+    end else if (state_q == StSum && step_q == 5'd1) begin
+      s2_q <= s2_q + SumSqW'(value_q[VSqQ]);
     end else if (state_q == StNorm) begin
       logic [6:0] length;
       logic [3:0] shift;
@@ -508,15 +532,15 @@ module sx_loop_calc
   // Divider operands: the denominator keeps 16 significant bits, and the
   // quotient has 16 fraction bits
   always_ff @(posedge clk_i) begin
+    if (state_q == StDiff) begin
+      diff_q <= value_q[VPDen] - value_q[VPNum];
+    end
     if (state_q == StScale) begin
-      logic signed [IntegW-1:0] den;
+      logic [IntegW-1:0] den;
       logic [6:0] length;
       logic [6:0] shift;
       logic [IntegW-1:0] num;
-      den = value_q[VPDen] - value_q[VPNum];
-      if (den < 0) begin
-        den = '0;
-      end
+      den = diff_q < 0 ? '0 : diff_q;
       length = bit_length(den);
       shift = length > 7'd16 ? length - 7'd16 : 7'd0;
       den_q <= DivDenW'(den >> shift);
@@ -584,7 +608,7 @@ module sx_loop_calc
   `SX_ASSERT(DivRspOnlyWhenWaiting, div_rsp_valid_i |-> state_q == StDivWait)
   `SX_ASSERT(DivReqHeld, div_req_valid_o && !div_req_ready_i |=> div_req_valid_o && $stable
                          (div_req_o))
-  `SX_ASSERT(PipeNeverOverfills, in_flight_q <= 3'd3)
+  `SX_ASSERT(PipeNeverOverfills, in_flight_q <= 3'd4)
   `SX_ASSERT(InputsStable, busy_o && !done_o |=> $stable(in_i) && $stable(state_i))
 
 endmodule

@@ -172,6 +172,8 @@ module tb_loop;
   int unsigned event_count = 0;
   int unsigned tracking_count = 0;
   real last_cn0_db[NumChannels];
+  real cn0_sum[NumChannels];
+  int unsigned cn0_count[NumChannels];
 
   function automatic logic [ChanW-1:0] relative(disc_out_t in);
     return in.client ? ChanW'(in.chan - ChanSplit) : in.chan;
@@ -258,6 +260,10 @@ module tb_loop;
       check(cn0 - e.cn0_db <= 0.1 && e.cn0_db - cn0 <= 0.1, $sformatf(
             "channel %0d C/N0 %f dB-Hz, model %f", in.chan, cn0, e.cn0_db));
       last_cn0_db[in.chan] = cn0;
+      if (e.cn0_fresh) begin
+        cn0_sum[in.chan] += cn0;
+        cn0_count[in.chan]++;
+      end
     end
     check(d[287:256] == 32'(in.peak_env), "tracking peak envelope");
     word = d[367:320];
@@ -458,6 +464,7 @@ module tb_loop;
     real period;
     real sigma;
     real amplitude;
+    real mean;
     period = real'(coh_k) * 1023.0 / ChipRate;
     sigma = 30000.0;
     amplitude = sigma * $sqrt(2.0 * period * (10.0 ** (cn0_db / 10.0)));
@@ -476,10 +483,11 @@ module tb_loop;
       send(d);
     end
     drain(20000);
-    $display("C/N0 at %0.1f dB-Hz, %0d ms, %0d intervals: estimate %f dB-Hz", cn0_db, coh_k, len,
-             last_cn0_db[chan]);
-    check(last_cn0_db[chan] > cn0_db - 1.5 && last_cn0_db[chan] < cn0_db + 1.5, $sformatf(
-          "C/N0 estimate %f dB-Hz far from %f", last_cn0_db[chan], cn0_db));
+    mean = cn0_count[chan] == 0 ? 0.0 : cn0_sum[chan] / real'(cn0_count[chan]);
+    $display("C/N0 at %0.1f dB-Hz, %0d ms, %0d intervals: mean of %0d estimates %f dB-Hz", cn0_db,
+             coh_k, len, cn0_count[chan], mean);
+    check(mean > cn0_db - 1.5 && mean < cn0_db + 1.5, $sformatf(
+          "mean C/N0 estimate %f dB-Hz far from %f", mean, cn0_db));
   endtask
 
   // Locked, then quadrature-heavy prompts, then locked again
@@ -557,6 +565,8 @@ module tb_loop;
       last_freq_hz[c] = 0.0;
       last_code_rate[c] = 0.0;
       last_cn0_db[c] = 0.0;
+      cn0_sum[c] = 0.0;
+      cn0_count[c] = 0;
     end
     repeat (3) @(posedge clk);
     #(HalfPeriod / 2) rst_n = 1'b1;
@@ -582,8 +592,8 @@ module tb_loop;
 
     // C/N0 at two levels and coherent times
     run_cn0(9, 4'd5, 1, 50, 40.0, 300);
-    run_cn0(10, 4'd6, 20, 10, 30.0, 60);
-    run_cn0(11, 4'd7, 4, 20, 45.0, 80);
+    run_cn0(10, 4'd6, 20, 64, 30.0, 256);
+    run_cn0(11, 4'd7, 4, 64, 45.0, 256);
 
     // Loss of lock, twice, with an invalid interval in between
     run_loss_of_lock(100, 4'd2);

@@ -234,7 +234,7 @@ bits        field
 27          ``freq_valid``
 28          first interval after a seed
 29          C/N0 valid
-63:32       epoch count of the interval's last dump
+63:32       ``epoch`` of the interval
 95:64       prompt I
 127:96      prompt Q
 159:128     data-arm I
@@ -259,9 +259,10 @@ Budget
 ------
 
 An update is served in tens of cycles plus the waits on the divider, the
-command lane and the port. The unit bench measures about 80 cycles per interval over a burst of 95 intervals, well
-under the 1,000 cycles allowed, so the discriminator's queue and our own
-four entries absorb a burst of 95 intervals in one round.
+command lane and the port. The unit bench measures about 80 cycles per
+interval over a burst of 95 intervals, well under the 1,000 cycles allowed,
+so the discriminator's queue and our own four entries absorb a burst of 95
+intervals in one round.
 
 Verification
 ------------

@@ -590,7 +590,12 @@ module tb_loop;
     check(magnitude(phase_error) < 0.005 && magnitude(freq_error) < 0.05,
           "FLL-assisted loop did not settle");
 
-    // C/N0 at two levels and coherent times
+    // Pure FLL, second order, 10 Hz, on a 60 Hz error and a 20 Hz/s ramp
+    run_plant("pure FLL", 31, 4'd2, 1'b1, 1'b1, 0, 80, 1, 4200.0, 60.0, 20.0, 0.0, 600,
+              phase_error, freq_error, code_error);
+    check(magnitude(freq_error) < 0.5, "pure FLL did not pull in");
+
+    // C/N0 at three levels and coherent times
     run_cn0(9, 4'd5, 1, 50, 40.0, 300);
     run_cn0(10, 4'd6, 20, 64, 30.0, 256);
     run_cn0(11, 4'd7, 4, 64, 45.0, 256);

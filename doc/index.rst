@@ -9,6 +9,7 @@ Shaoxing-GNSS baseband
    ingest
    engine
    scheduler
+   disc
    loop
    verification
    design_review

@@ -151,12 +151,14 @@ module sx_loop
     end
 
     if (stage_q == StUpdate) begin
-      cmd_q <= cur_q.invalid ?
-      '{carr_freq: cur_q.carr_freq, code_rate: cur_q.code_rate}
-      : calc_cmd;
-      event_q <= loss_event;
+      cmd_q <= calc_cmd;
+      if (cur_q.invalid) begin
+        cmd_q.carr_freq <= cur_q.carr_freq;
+        cmd_q.code_rate <= cur_q.code_rate;
+      end
+      event_q  <= loss_event;
       record_q <= record_due;
-      index_q <= count_i;
+      index_q  <= count_i;
     end
   end
 
@@ -191,28 +193,27 @@ module sx_loop
   // Lock detector
   // The filtered |I| and |Q| carry four fraction bits and a time constant of
   // 16 intervals. Lock is declared while |I| exceeds 1.5 |Q|.
+  function automatic logic [LockW-1:0] magnitude(logic signed [CohW-1:0] value);
+    logic [CohW-1:0] absolute;
+    absolute = value[CohW-1] ? CohW'(-value) : CohW'(value);
+    return LockW'(absolute) << LockFrac;
+  endfunction
+
+  function automatic logic [LockW-1:0] lowpass(logic [LockW-1:0] filtered,
+                                               logic [LockW-1:0] sample);
+    logic signed [LockW+1:0] step;
+    step = ($signed({2'b0, sample}) - $signed({2'b0, filtered})) >>> 4;
+    return LockW'($signed({2'b0, filtered}) + step);
+  endfunction
+
   always_ff @(posedge clk_i) begin
     if (stage_q == StStart) begin
-      logic [LockW-1:0] in_phase;
-      logic [LockW-1:0] quadrature;
-      in_phase = LockW'(cur_q.prompt_i[CohW-1] ? -LockW'(cur_q.prompt_i) : LockW'(cur_q.prompt_i))
-          << LockFrac;
-      quadrature = LockW'(cur_q.prompt_q[CohW-1] ? -LockW'(cur_q.prompt_q) :
-                              LockW'(cur_q.prompt_q)) << LockFrac;
       if (seeded_q) begin
-        lock_i_q <= in_phase;
-        lock_q_q <= quadrature;
+        lock_i_q <= magnitude(cur_q.prompt_i);
+        lock_q_q <= magnitude(cur_q.prompt_q);
       end else begin
-        lock_i_q <= LockW'($signed(
-            {1'b0, chan_state_q.lock_i}
-        ) + ($signed(
-            {1'b0, in_phase} - {1'b0, chan_state_q.lock_i}
-        ) >>> 4));
-        lock_q_q <= LockW'($signed(
-            {1'b0, chan_state_q.lock_q}
-        ) + ($signed(
-            {1'b0, quadrature} - {1'b0, chan_state_q.lock_q}
-        ) >>> 4));
+        lock_i_q <= lowpass(chan_state_q.lock_i, magnitude(cur_q.prompt_i));
+        lock_q_q <= lowpass(chan_state_q.lock_q, magnitude(cur_q.prompt_q));
       end
     end
     if (stage_q == StLock) begin

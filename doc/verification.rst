@@ -28,6 +28,10 @@ bench             scope
 ``corr_prep``     the engine's preparation stage (span advance, commands, windows)
 ``sched``         ``sx_sched``; the bench plays the engine and checks admission,
                   rounds, command numbers and generations
+``loop``          ``sx_loop`` around a simulated carrier and code; the bench plays
+                  the discriminator, the divider, the command lane and the port,
+                  and checks every command and record against a double-precision
+                  loop model
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
                   and the AXI4 manager under backpressure
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
@@ -36,9 +40,10 @@ bench             scope
 ``ram``
 ================  ================================================================
 
-The ``sched`` and ``corr_prep`` benches were written by the designers of
-those units, and their expected values come from the reference model or from a
-reference in the bench written from :doc:`engine`. All other benches were
+The ``sched``, ``corr_prep`` and ``loop`` benches were written by the
+designers of those units, and their expected values come from the reference
+model or from a reference in the bench written from :doc:`engine` or
+:doc:`loop`. All other benches were
 written without reading the RTL bodies.
 
 Top-level tests

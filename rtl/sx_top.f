@@ -4,4 +4,6 @@ rtl/common/sx_pkg.sv
 -f rtl/corr/corr.f
 -f rtl/sched/sched.f
 -f rtl/port/port.f
+-f rtl/disc/disc.f
+-f rtl/loop/loop.f
 rtl/top/sx_top.sv

@@ -13,13 +13,15 @@ lint_off -rule UNUSEDSIGNAL -file "syn/asap7_macros_bb.v"
 lint_off -rule DECLFILENAME -file "syn/asap7_macros_bb.v"
 
 // The snapshot tap, the tick latch, the search replica port and the ready
-// of the loop and search command lanes feed units that are not part of the
-// block yet (search engine, tick store, loop engine).
+// of the search command lane feed units that are not part of the block yet
+// (search engine, tick store).
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'snap*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'tick_*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'search_*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'cmd_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'loop_rec_ready'*"
+
+// No register counts the discriminator's overrun strobe yet.
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'disc_overrun'*"
 
 // Package constants also serve the testbenches and the C header check, so
 // some have no user in the RTL.

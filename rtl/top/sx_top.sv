@@ -136,6 +136,20 @@ module sx_top
   logic                                           tick_valid;
   tick_latch_t                                    tick_latch;
 
+  // Discriminator and loop engine
+  logic                                           disc_valid;
+  logic                                           disc_ready;
+  disc_out_t                                      disc_out;
+  logic                                           div_req_valid;
+  logic                                           div_req_ready;
+  div_req_t                                       div_req;
+  logic                                           div_rsp_valid;
+  logic          [   DivQuotW-1:0]                div_rsp_quot;
+  logic                                           disc_overrun;
+  logic                                           trk_rec_valid;
+  logic                                           trk_rec_ready;
+  record_t                                        trk_rec;
+
   // Code memory host and search ports
   logic                                           code_req_valid;
   logic                                           code_req_ready;
@@ -200,9 +214,9 @@ module sx_top
       .cost_o        (cost)
   );
 
-  // Loop and search lanes of the command port are idle for now
-  assign cmd_valid[2:1] = '0;
-  assign cmd[2:1]       = '0;
+  // The search lane of the command port is idle for now
+  assign cmd_valid[2] = 1'b0;
+  assign cmd[2]       = '0;
 
   // Replica and correlator engine
   sx_corr u_corr (
@@ -242,8 +256,49 @@ module sx_top
       .search_rsp_rdata_o(search_rsp_rdata)
   );
 
-  // Record inputs and search lane of the ports, idle until the loop and search engines join
-  logic                                                 loop_rec_ready;
+  // Discriminators
+  sx_disc u_disc (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .dump_valid_i   (dump_valid),
+      .dump_i         (dump),
+      .enabled_i      (enabled),
+      .out_valid_o    (disc_valid),
+      .out_ready_i    (disc_ready),
+      .out_o          (disc_out),
+      .div_req_valid_i(div_req_valid),
+      .div_req_ready_o(div_req_ready),
+      .div_req_i      (div_req),
+      .div_rsp_valid_o(div_rsp_valid),
+      .div_rsp_quot_o (div_rsp_quot),
+      .overrun_o      (disc_overrun)
+  );
+
+  // Loop engine on command lane 1
+  sx_loop u_loop (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .part_i         (part),
+      .count_i        (sample_count),
+      .in_valid_i     (disc_valid),
+      .in_ready_o     (disc_ready),
+      .in_i           (disc_out),
+      .div_req_valid_o(div_req_valid),
+      .div_req_ready_i(div_req_ready),
+      .div_req_o      (div_req),
+      .div_rsp_valid_i(div_rsp_valid),
+      .div_rsp_quot_i (div_rsp_quot),
+      .cmd_valid_o    (cmd_valid[1]),
+      .cmd_ready_i    (cmd_ready[1]),
+      .cmd_o          (cmd[1]),
+      .rsp_valid_i    (rsp_valid[1]),
+      .rsp_i          (rsp),
+      .rec_valid_o    (trk_rec_valid),
+      .rec_ready_i    (trk_rec_ready),
+      .rec_o          (trk_rec)
+  );
+
+  // Search record input and search lane of the ports, idle until the search engine joins
   logic                                                 search_rec_ready;
   logic                                                 search_job_valid;
   srch_req_t                                            search_job;
@@ -314,9 +369,9 @@ module sx_top
       .evt_valid_i     (evt_valid),
       .evt_i           (evt),
       .count_i         (sample_count),
-      .trk_rec_valid_i (1'b0),
-      .trk_rec_ready_o (loop_rec_ready),
-      .trk_rec_i       ('0),
+      .trk_rec_valid_i (trk_rec_valid),
+      .trk_rec_ready_o (trk_rec_ready),
+      .trk_rec_i       (trk_rec),
       .srch_rec_valid_i(1'b0),
       .srch_rec_ready_o(search_rec_ready),
       .srch_rec_i      ('0),
@@ -329,8 +384,8 @@ module sx_top
       .search_weight_o (search_weight)
   );
 
-  // Idle lanes and the search replica port stay quiet
-  `SX_ASSERT_CLK(IdleLanesQuiet, rsp_valid[2:1] == 2'b00, clk_i, core_rst_n)
+  // The idle search lane and the search replica port stay quiet
+  `SX_ASSERT_CLK(IdleLanesQuiet, !rsp_valid[2], clk_i, core_rst_n)
   `SX_ASSERT_CLK(SearchPortQuiet, !search_rsp_valid, clk_i, core_rst_n)
 
 endmodule

@@ -68,6 +68,6 @@ synth:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
 # Planted faults of the units whose own tests pass, each on a copy of the tree
-MUTANT_UNITS ?= ingest corr sched port
+MUTANT_UNITS ?= ingest corr sched port loop
 mutants:
 	python3 dv/mutants/mutants.py run $(MUTANT_UNITS) -j 4

@@ -258,8 +258,26 @@ event is sent before the tracking record of the same interval.
 Budget
 ------
 
-An update is served in tens of cycles plus the waits on the divider, the
-command lane and the port. The unit bench measures about 80 cycles per
+A product is written back four cycles after its step issues, so a step that
+needs it can issue in the fifth cycle. With the command lane free and no C/N0
+estimate due, an interval taken into an empty queue offers its FREQ_LO write
+70 cycles after its handshake:
+
+===========  ======  ======================================================
+cycles       count   work
+===========  ======  ======================================================
+1 - 3        3       queue to the engine, state read, seed
+4 - 47       44      six waves of 8, 3, 2, 3, 2 and 6 steps, four-cycle waits
+48 - 52      5       pipeline drain
+53 - 59      7       integrator sums
+60 - 66      7       carrier aiding and the code rate
+67 - 69      3       done, state update, state write
+70                   FREQ_LO offered
+===========  ======  ======================================================
+
+A C/N0 estimate adds about 20 cycles and the divider's latency (34 cycles
+once it takes the request), and every wait on the command lane, the divider
+or the port adds its own length. The unit bench measures about 80 cycles per
 interval over a burst of 95 intervals, well under the 1,000 cycles allowed,
 so the discriminator's queue and our own four entries absorb a burst of 95
 intervals in one round.
@@ -286,5 +304,6 @@ commanded code rate                  3 LSB
 C/N0 against the model               0.1 dB
 C/N0 against the simulated signal    1.5 dB
 settled phase error, step and ramp   0.002 and 0.01 cycle
+first control write, free lane       exactly 70 cycles after the handshake
 cycles per interval in a burst       1,000
 ===================================  ============================================

@@ -122,6 +122,8 @@ module tb_loop;
     end
   end
 
+  bit free_flow = 1'b0;
+
   // Command lane: random ready, responses in order, some of them stale
   int unsigned rsp_delay[$];
   int unsigned responses_due = 0;
@@ -132,7 +134,7 @@ module tb_loop;
       rsp_valid <= 1'b0;
       rsp_delay.delete();
     end else begin
-      cmd_ready <= $urandom_range(9) < 7;
+      cmd_ready <= free_flow || $urandom_range(9) < 7;
       rsp_valid <= 1'b0;
       if (cmd_valid && cmd_ready) begin
         rsp_delay.push_back($urandom_range(6, 2));
@@ -155,7 +157,7 @@ module tb_loop;
     if (!rst_n) begin
       rec_ready <= 1'b0;
     end else begin
-      rec_ready <= $urandom_range(4) != 0;
+      rec_ready <= free_flow || $urandom_range(4) != 0;
     end
   end
 
@@ -516,6 +518,43 @@ module tb_loop;
           "%0d loss-of-lock events, expected 2", event_count - events_before));
   endtask
 
+  // Update latency with free outputs, from the schedule in doc/loop.rst
+  task automatic run_latency(int unsigned chan, int unsigned expected);
+    disc_out_t   d;
+    int unsigned cycles;
+    drain(4000);
+    repeat (20) @(posedge clk);
+    free_flow = 1'b1;
+    repeat (2) @(posedge clk);
+    d = base_interval(chan, 4'd1);
+    d.first = 1'b1;
+    d.trk.loop.closed = 1'b1;
+    d.trk.loop.third = 1'b1;
+    d.trk.loop.fll = 1'b1;
+    d.trk.loop.cn0_len_m1 = 6'd5;
+    d.carr_freq = CarrFreqW'(longint'(1234.0 * WordPerHz));
+    d.phase_err = 16'd100;
+    cmd_queue.push_back(model.step(d));
+    @(negedge clk);
+    in_valid = 1'b1;
+    in_data  = d;
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    cycles = 0;
+    @(negedge clk);
+    in_valid = 1'b0;
+    in_data  = '0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!cmd_valid && cycles < 1000);
+    $display("first control write %0d cycles after the interval was taken", cycles);
+    check(cycles == expected, $sformatf("update latency %0d cycles, expected %0d", cycles, expected
+          ));
+    drain(4000);
+    free_flow = 1'b0;
+  endtask
+
   // Every channel finishes an interval in one round
   task automatic run_burst(int unsigned count);
     longint unsigned start;
@@ -591,8 +630,8 @@ module tb_loop;
           "FLL-assisted loop did not settle");
 
     // Pure FLL, second order, 10 Hz, on a 60 Hz error and a 20 Hz/s ramp
-    run_plant("pure FLL", 31, 4'd2, 1'b1, 1'b1, 0, 80, 1, 4200.0, 60.0, 20.0, 0.0, 600,
-              phase_error, freq_error, code_error);
+    run_plant("pure FLL", 31, 4'd2, 1'b1, 1'b1, 0, 80, 1, 4200.0, 60.0, 20.0, 0.0, 600, phase_error,
+              freq_error, code_error);
     check(magnitude(freq_error) < 0.5, "pure FLL did not pull in");
 
     // C/N0 at three levels and coherent times
@@ -608,6 +647,9 @@ module tb_loop;
               freq_error, code_error);
     check(magnitude(phase_error) < 0.002 && magnitude(freq_error) < 0.01,
           "restarted loop did not settle");
+
+    // Update latency without a C/N0 estimate
+    run_latency(40, 70);
 
     // Burst over 95 channels, then a reset in mid-burst
     run_burst(95);

@@ -35,7 +35,6 @@ module sx_disc_intake
   localparam int unsigned ModBitsPerCycle = 4;
   localparam int unsigned ModCycles = EpochW / ModBitsPerCycle;
   localparam int unsigned ModCountW = $clog2(ModCycles);
-  localparam int unsigned DumpW = $bits(dump_t);
   localparam int unsigned EntryW = $bits(coh_entry_t);
 
   `SX_ASSERT_STATIC(WholeNibbles, EpochW % ModBitsPerCycle == 0)
@@ -45,43 +44,53 @@ module sx_disc_intake
     StMod,
     StRead,
     StCheck,
+    StDecide,
     StWrite
   } state_e;
 
-  // Dump FIFO
+  // Two dump slots. Their ready comes from the count alone, so a dump in the
+  // first cycle after reset is taken, and one during reset changes nothing.
   logic fifo_in_valid;
-  logic fifo_in_ready;
-  logic fifo_out_valid;
   logic fifo_pop;
+  logic fifo_out_valid;
+  logic dump_taken;
+  logic dump_lost;
+  logic [1:0] slot_count_q;
+  logic write_slot_q;
+  logic read_slot_q;
+  dump_t slot_q[2];
   // The span flag, the skipped count and the raw-record flag are the port's
   // verilator lint_off UNUSEDSIGNAL
   dump_t work;
   // verilator lint_on UNUSEDSIGNAL
-  logic [DumpW-1:0] work_bits;
-  logic dump_lost;
 
-  assign fifo_in_valid = dump_valid_i && enabled_i[dump_i.chan];
-  assign dump_lost     = fifo_in_valid && !fifo_in_ready;
-  assign work          = dump_t'(work_bits);
+  assign fifo_in_valid  = dump_valid_i && enabled_i[dump_i.chan];
+  assign dump_taken     = fifo_in_valid && slot_count_q != 2'd2;
+  assign dump_lost      = fifo_in_valid && slot_count_q == 2'd2;
+  assign fifo_out_valid = slot_count_q != 2'd0;
+  assign work           = slot_q[read_slot_q];
 
-  // The FIFO's ready already says full
-  // verilator lint_off PINCONNECTEMPTY
-  sx_fifo #(
-      .Width(DumpW),
-      .Depth(2)
-  ) u_dump_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fifo_in_valid),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  (dump_i),
-      .out_valid_o(fifo_out_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (work_bits),
-      .count_o    ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q <= '0;
+      write_slot_q <= 1'b0;
+      read_slot_q  <= 1'b0;
+    end else begin
+      slot_count_q <= slot_count_q + 2'(dump_taken) - 2'(fifo_pop);
+      if (dump_taken) begin
+        write_slot_q <= !write_slot_q;
+      end
+      if (fifo_pop) begin
+        read_slot_q <= !read_slot_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dump_taken) begin
+      slot_q[write_slot_q] <= dump_i;
+    end
+  end
 
   // Sequencer
   state_e state_q;
@@ -112,10 +121,11 @@ module sx_disc_intake
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      StIdle:  if (fifo_out_valid) state_d = StMod;
-      StMod:   if (mod_count_q == ModCountW'(ModCycles - 1)) state_d = StRead;
-      StRead:  state_d = StCheck;
-      StCheck: state_d = StWrite;
+      StIdle: if (fifo_out_valid) state_d = StMod;
+      StMod: if (mod_count_q == ModCountW'(ModCycles - 1)) state_d = StRead;
+      StRead: state_d = StCheck;
+      StCheck: state_d = StDecide;
+      StDecide: state_d = StWrite;
       StWrite: state_d = StIdle;
       default: state_d = StIdle;
     endcase
@@ -157,7 +167,7 @@ module sx_disc_intake
   coh_entry_t ram_wr_data;
   logic upd_rd_allowed;
 
-  assign upd_rd_allowed = state_q != StRead && state_q != StCheck && state_q != StWrite;
+  assign upd_rd_allowed = state_q == StIdle || state_q == StMod;
   assign upd_rd_ready_o = upd_rd_allowed;
   assign ram_rd_en      = state_q == StRead || (upd_rd_valid_i && upd_rd_allowed);
   assign ram_rd_addr    = state_q == StRead ? work_addr : upd_rd_addr_i;
@@ -176,29 +186,36 @@ module sx_disc_intake
       .wr_data_i(ram_wr_data)
   );
 
-  // Interval decision on the entry read in StRead
+  // Interval decision on the entry read in StRead, over two cycles
   coh_entry_t stored;
-  logic [EpochW-1:0] since_start;
+  logic [EpochW-1:0] since_start_q;
+  logic same_gen_q;
   logic continues_q;
   logic starts_q;
   logic finishes_q;
 
-  assign stored      = coh_entry_t'(ram_rd_data);
-  assign since_start = work.epoch - stored.start_epoch;
+  assign stored = coh_entry_t'(ram_rd_data);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCheck) begin
+      since_start_q <= work.epoch - stored.start_epoch;
+      same_gen_q    <= open_q[chan] && stored.gen == work.gen;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       continues_q <= 1'b0;
       starts_q    <= 1'b0;
       finishes_q  <= 1'b0;
-    end else if (state_q == StCheck) begin
+    end else if (state_q == StDecide) begin
       logic continues;
       logic starts;
-      continues = open_q[chan] && stored.gen == work.gen && since_start < EpochW'(interval);
+      continues = same_gen_q && since_start_q < EpochW'(interval);
       starts = !continues && rem_q == work.trk.coh_offset;
       continues_q <= continues;
       starts_q <= starts;
-      finishes_q <= continues ? since_start == EpochW'(interval - 1'b1) :
+      finishes_q <= continues ? since_start_q == EpochW'(interval - 1'b1) :
           starts && interval == 6'd1;
     end
   end
@@ -312,9 +329,10 @@ module sx_disc_intake
   `SX_ASSERT_KNOWN(OverrunKnown, overrun_o)
   `SX_ASSERT(RemainderBelowLength, state_q == StMod |-> 6'(rem_q) < interval)
   `SX_ASSERT(PopOnlyHead, fifo_pop |-> fifo_out_valid)
+  `SX_ASSERT(SlotCountInRange, slot_count_q <= 2'd2)
   `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
   `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
-  `SX_ASSERT(EntryHeldWhileDeciding, state_q == StWrite |-> !$past(ram_rd_en))
+  `SX_ASSERT(EntryHeld, state_q == StDecide || state_q == StWrite |-> !$past(ram_rd_en))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
 
 endmodule

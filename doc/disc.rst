@@ -349,11 +349,11 @@ Divider
 and returns ``floor(num / den)`` as 32 bits. A divisor of 0, or a quotient of
 2^32 or more, returns all ones. It is a restoring divider with one quotient
 bit per cycle. It takes one request at a time and answers 33 cycles after the
-cycle that accepts it. Its ready is low during reset and rises in the first
-cycle after it. ``sx_disc`` puts an arbiter in front of it that alternates between the
-update stage and the loop engine's port when both are waiting, so a request
-waits for at most one divide of the other side. Each response goes to the
-requester that owns it.
+cycle that accepts it. Its ready is low during reset and rises at the first
+clock edge after it. ``sx_disc`` puts an arbiter in front of it that
+alternates between the update stage and the loop engine's port when both are
+waiting, so a request waits for at most one divide of the other side. Each
+response goes to the requester that owns it.
 
 Timing
 ------

@@ -1,4 +1,4 @@
-// Coherent intake of the discriminator. Dumps wait in a two-entry FIFO and
+// Coherent intake of the discriminator. Dumps wait in two slots and
 // are taken one at a time: we reduce the epoch count modulo K four bits per
 // cycle, read the channel's accumulating entry, decide whether the dump
 // continues, starts or misses an interval, and write the sums back. Each

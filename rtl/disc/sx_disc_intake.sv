@@ -165,6 +165,9 @@ module sx_disc_intake
   logic [EntryW-1:0] ram_rd_data;
   logic ram_wr_en;
   coh_entry_t ram_wr_data;
+  logic write_q;
+  logic [CohAddrW-1:0] write_addr_q;
+  coh_entry_t write_data_q;
   logic upd_rd_allowed;
 
   assign upd_rd_allowed = state_q == StIdle || state_q == StMod;
@@ -181,9 +184,9 @@ module sx_disc_intake
       .rd_en_i  (ram_rd_en),
       .rd_addr_i(ram_rd_addr),
       .rd_data_o(ram_rd_data),
-      .wr_en_i  (ram_wr_en),
-      .wr_addr_i(work_addr),
-      .wr_data_i(ram_wr_data)
+      .wr_en_i  (write_q),
+      .wr_addr_i(write_addr_q),
+      .wr_data_i(write_data_q)
   );
 
   // Interval decision on the entry read in StRead, over two cycles
@@ -250,6 +253,7 @@ module sx_disc_intake
   end
 
   logic writing;
+  logic overrun_q;
   logic finishing;
   logic queue_in_ready;
   logic push;
@@ -323,7 +327,26 @@ module sx_disc_intake
     end
   end
 
-  assign overrun_o = dump_lost || refused;
+  // Write one cycle after StWrite, so the additions end in a flop rather than
+  // at the macro's data pins. The next read of the entry comes much later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q   <= 1'b0;
+      overrun_q <= 1'b0;
+    end else begin
+      write_q   <= ram_wr_en;
+      overrun_q <= dump_lost || refused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_wr_en) begin
+      write_addr_q <= work_addr;
+      write_data_q <= ram_wr_data;
+    end
+  end
+
+  assign overrun_o = overrun_q;
 
   `SX_ASSERT_KNOWN(StateKnown, state_q)
   `SX_ASSERT_KNOWN(OverrunKnown, overrun_o)
@@ -332,6 +355,7 @@ module sx_disc_intake
   `SX_ASSERT(SlotCountInRange, slot_count_q <= 2'd2)
   `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
   `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
+  `SX_ASSERT(NoReadOfPendingWrite, write_q && ram_rd_en |-> ram_rd_addr != write_addr_q)
   `SX_ASSERT(EntryHeld, state_q == StDecide || state_q == StWrite |-> !$past(ram_rd_en))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
 

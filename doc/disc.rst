@@ -285,8 +285,9 @@ the phase advance from the previous interval's prompt to this one.
 ``freq_valid`` is set when the previous interval belongs to the same
 generation, was valid and started exactly ``K`` epochs before this one (on
 the low 16 bits of the epoch count), and this interval is valid. Otherwise
-``freq_err`` is 0. ``first`` is set when no previous interval of this
-generation has been processed since the channel was enabled.
+``freq_err`` is 0. ``first`` is set when, at the time the update stage takes
+the interval, no earlier interval of its generation has been processed since
+the channel's enable last rose.
 
 Results
 -------

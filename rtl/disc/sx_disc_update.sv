@@ -87,20 +87,22 @@ module sx_disc_update
 
   // Capture
   logic [5:0] interval;
+  logic prev_seen_q;
   logic first;
   logic freq_usable;
   logic [EpochLoW-1:0] epoch_step;
 
   assign interval = interval_len(entry_q.trk.coh_k);
-  assign first = !prev_ok_q[chan_q] || prev_q.gen != entry_q.gen;
+  assign first = !prev_seen_q || prev_q.gen != entry_q.gen;
   assign epoch_step = entry_q.start_epoch[EpochLoW-1:0] - prev_q.epoch_lo;
   assign freq_usable = !first && prev_q.valid && !entry_q.invalid &&
       epoch_step == EpochLoW'(interval);
 
   always_ff @(posedge clk_i) begin
     if (state_q == StCapture) begin
-      entry_q <= rd_data_i;
-      prev_q  <= prev_ok_q[chan_q] ? prev_t'(prev_rd_data) : '0;
+      entry_q     <= rd_data_i;
+      prev_q      <= prev_ok_q[chan_q] ? prev_t'(prev_rd_data) : '0;
+      prev_seen_q <= prev_ok_q[chan_q];
     end
     if (state_q == StRead && rd_ready_i) begin
       chan_q <= done_i.chan;

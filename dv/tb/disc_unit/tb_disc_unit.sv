@@ -10,6 +10,11 @@ module tb_disc_unit;
   localparam int unsigned Timeout = 20000;
   localparam real FitLimit = 0.125 - 1.0 / 4096.0;
 
+  // Each of the 18 shifts can truncate one unit of the four guard bits, which
+  // turns the vector by up to 18 / (16 |v|) radian; in 2^-16 cycle per unit
+  // of |v| that is 65536 * 18 / (16 * 2 pi)
+  localparam real AngleSlack = 65536.0 * 18.0 / (16.0 * 2.0 * 3.14159265358979323846);
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -325,7 +330,8 @@ module tb_disc_unit;
             mag_error = real'(cordic_mag) - gain * e.magnitude;
             check((mag_error < 0 ? -mag_error : mag_error) <= 6.0 + 1.0e-5 * e.magnitude, $sformatf(
                   "CORDIC magnitude %0d, expected %f", cordic_mag, gain * e.magnitude));
-            check(angle_distance(cordic_angle, e.angle) <= 1, $sformatf(
+            check(real'(angle_distance(cordic_angle, e.angle)) <= 1.0 + AngleSlack / e.magnitude,
+                  $sformatf(
                   "CORDIC angle %0d, expected %f cycle (quad4 %0d)", cordic_angle, e.angle, e.quad4
                   ));
             checked++;
@@ -633,6 +639,215 @@ module tb_disc_unit;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Random intake traffic against the interval rules: epoch jumps, live
+  // changes of K, the offset and N, new generations and disables
+
+  localparam int RandomChannels = 6;
+  localparam int RandomFirst = 100;
+
+  typedef struct {
+    bit     open;
+    int     gen;
+    longint start;
+    longint sum_i;
+    longint sum_q;
+    longint data_i;
+    bit     invalid;
+    int     taps_n;
+    int     taps_cfg;
+    bit     prev_ok;
+    int     prev_gen;
+    longint prev_start;
+    bit     prev_valid;
+    longint epoch;
+    int     coh_k;
+    int     offset;
+    bit     enabled;
+  } lane_t;
+
+  typedef struct {
+    int     chan;
+    int     gen;
+    longint start;
+    longint sum_i;
+    longint sum_q;
+    longint data_i;
+    bit     invalid;
+    int     taps_n;
+    bit     first;
+    bit     freq_valid;
+    longint last_epoch;
+  } expect_t;
+
+  task automatic test_random_intake(int dumps);
+    lane_t lanes[RandomChannels];
+    expect_t expected[$];
+    int first_result;
+    int checked;
+    int first_overruns;
+    first_result   = results.size();
+    first_overruns = overruns;
+    foreach (lanes[c]) begin
+      lanes[c] = '{default: 0};
+      lanes[c].enabled = 1'b1;
+      lanes[c].epoch = $urandom_range(0, 50);
+      lanes[c].coh_k = $urandom_range(1, 6);
+      lanes[c].offset = $urandom_range(0, lanes[c].coh_k - 1);
+      lanes[c].taps_cfg = 2;
+    end
+    for (int count = 0; count < dumps; count++) begin
+      int c;
+      int k;
+      dump_t d;
+      bit continues;
+      c = $urandom_range(0, RandomChannels - 1);
+
+      // Occasional live changes and restarts
+      if ($urandom_range(0, 39) == 0) begin
+        lanes[c].coh_k  = $urandom_range(1, 8);
+        lanes[c].offset = $urandom_range(0, lanes[c].coh_k - 1);
+      end
+      if ($urandom_range(0, 59) == 0) lanes[c].taps_cfg = $urandom_range(2, 4);
+      if ($urandom_range(0, 49) == 0) begin
+        // Let finished intervals through first, since the update stage reads
+        // the previous prompt's state when it takes an interval
+        wait_results(first_result + expected.size());
+        @(negedge clk);
+        enabled[RandomFirst+c] = 1'b0;
+        lanes[c].open = 1'b0;
+        lanes[c].prev_ok = 1'b0;
+        repeat ($urandom_range(1, 5)) @(negedge clk);
+        enabled[RandomFirst+c] = 1'b1;
+        lanes[c].gen = (lanes[c].gen + 1) % 16;
+      end
+      if ($urandom_range(0, 29) == 0) lanes[c].epoch += $urandom_range(1, 40);
+
+      k = lanes[c].coh_k;
+      d = make_dump(RandomFirst + c, lanes[c].gen, lanes[c].epoch, lanes[c].taps_cfg, k,
+                    lanes[c].offset, 1'b1);
+      d.invalid = $urandom_range(0, 24) == 0;
+      d.corr[4].i = acc_t'($urandom_range(0, 1 << 20) - (1 << 19));
+      d.corr[4].q = acc_t'($urandom_range(0, 1 << 20) - (1 << 19));
+      d.corr[DataArm].i = acc_t'($urandom_range(0, 1 << 20) - (1 << 19));
+
+      // The interval rules
+      continues = lanes[c].open && lanes[c].gen == int'(d.gen) &&
+          longint'(32'(lanes[c].epoch - lanes[c].start)) < k;
+      if (continues) begin
+        lanes[c].sum_i += longint'(d.corr[4].i);
+        lanes[c].sum_q += longint'(d.corr[4].q);
+        lanes[c].data_i += longint'(d.corr[DataArm].i);
+        lanes[c].invalid |= d.invalid || int'(d.taps_n) != lanes[c].taps_n;
+      end else begin
+        lanes[c].open = 1'b0;
+        if (lanes[c].epoch % k == lanes[c].offset) begin
+          lanes[c].open = 1'b1;
+          lanes[c].start = lanes[c].epoch;
+          lanes[c].sum_i = longint'(d.corr[4].i);
+          lanes[c].sum_q = longint'(d.corr[4].q);
+          lanes[c].data_i = longint'(d.corr[DataArm].i);
+          lanes[c].invalid = d.invalid;
+          lanes[c].taps_n = int'(d.taps_n);
+        end
+      end
+      if (lanes[c].open && longint'(32'(lanes[c].epoch - lanes[c].start)) == k - 1) begin
+        expect_t e;
+        e.chan = RandomFirst + c;
+        e.gen = lanes[c].gen;
+        e.start = lanes[c].start;
+        e.sum_i = lanes[c].sum_i;
+        e.sum_q = lanes[c].sum_q;
+        e.data_i = lanes[c].data_i;
+        e.invalid = lanes[c].invalid;
+        e.taps_n = lanes[c].taps_n;
+        e.first = !(lanes[c].prev_ok && lanes[c].prev_gen == lanes[c].gen);
+        e.freq_valid = !e.first && lanes[c].prev_valid && !e.invalid &&
+            16'(lanes[c].start - lanes[c].prev_start) == 16'(k);
+        e.last_epoch = lanes[c].epoch;
+        expected.push_back(e);
+        lanes[c].open = 1'b0;
+        lanes[c].prev_ok = 1'b1;
+        lanes[c].prev_gen = lanes[c].gen;
+        lanes[c].prev_start = lanes[c].start;
+        lanes[c].prev_valid = !e.invalid;
+      end
+      lanes[c].epoch++;
+
+      if ($test$plusargs("trace"))
+        $display(
+            "dump chan %0d gen %0d epoch %0d K %0d off %0d inv %0d N %0d open %0d expected %0d",
+            d.chan,
+            d.gen,
+            d.epoch,
+            k,
+            lanes[c].offset,
+            d.invalid,
+            d.taps_n,
+            lanes[c].open,
+            expected.size()
+        );
+
+      // Slower than one update per dump, so no interval waits twice
+      send(d, $urandom_range(80, 120));
+    end
+    idle(500);
+    check(overruns == first_overruns, "random intake: unexpected overrun");
+    check(results.size() == first_result + expected.size(), $sformatf(
+          "random intake: %0d results, expected %0d", results.size() - first_result, expected.size()
+          ));
+    checked = 0;
+    for (
+        int index = 0; index < expected.size() && first_result + index < results.size(); index++
+    ) begin
+      disc_out_t r;
+      expect_t   e;
+      r = results[first_result+index];
+      e = expected[index];
+      check(int'(r.chan) == e.chan && int'(r.gen) == e.gen && longint'(r.epoch) == e.start,
+            $sformatf(
+            "random intake %0d: channel %0d gen %0d epoch %0d, expected %0d %0d %0d",
+            index,
+            r.chan,
+            r.gen,
+            r.epoch,
+            e.chan,
+            e.gen,
+            e.start
+            ));
+      check(
+          longint'(r.prompt_i) == e.sum_i && longint'(r.prompt_q) == e.sum_q &&
+                longint'(r.data_i) == e.data_i,
+          $sformatf("random intake %0d: sums", index));
+      check(r.invalid == e.invalid && r.first == e.first && r.freq_valid == e.freq_valid, $sformatf(
+            "random intake %0d: invalid %0d first %0d freq_valid %0d, expected %0d %0d %0d",
+            index,
+            r.invalid,
+            r.first,
+            r.freq_valid,
+            e.invalid,
+            e.first,
+            e.freq_valid
+            ));
+      check(int'(r.taps_n) == e.taps_n && r.carr_freq == 48'(e.chan * 1000 + e.last_epoch),
+            $sformatf("random intake %0d: N or last dump", index));
+      checked++;
+    end
+    begin
+      int firsts = 0;
+      int freqs = 0;
+      int invalids = 0;
+      foreach (expected[index]) begin
+        firsts += int'(expected[index].first);
+        freqs += int'(expected[index].freq_valid);
+        invalids += int'(expected[index].invalid);
+      end
+      $display("random intake: %0d intervals checked, %0d first, %0d with frequency, %0d invalid",
+               checked, firsts, freqs, invalids);
+      check(firsts > 2 && freqs > 10 && invalids > 2, "random intake: too few special intervals");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Aligned burst at the engine's pace: 95 channels, K = 4, eight rounds
 
   localparam int BurstChannels = 95;
@@ -858,6 +1073,7 @@ module tb_disc_unit;
     join
     $display("divider: %0d requests checked", div_checked);
 
+    test_random_intake(1500);
     test_burst();
     test_reset();
 

@@ -155,9 +155,18 @@ module sx_disc_intake
   logic [NumChannels-1:0] lost_q;
   chan_t chan;
   logic [CohAddrW-1:0] work_addr;
+  logic [CohAddrW-1:0] work_addr_q;
 
   assign chan      = work.chan;
   assign work_addr = {bank_q[chan], chan};
+
+  // The entry's address is taken during StMod, as the bank lookup is too slow
+  // for the macro's address pins. Only this dump's own write flips the bank.
+  always_ff @(posedge clk_i) begin
+    if (state_q == StMod) begin
+      work_addr_q <= work_addr;
+    end
+  end
 
   // Sum RAM, the intake reading first
   logic ram_rd_en;
@@ -173,7 +182,7 @@ module sx_disc_intake
   assign upd_rd_allowed = state_q == StIdle || state_q == StMod;
   assign upd_rd_ready_o = upd_rd_allowed;
   assign ram_rd_en      = state_q == StRead || (upd_rd_valid_i && upd_rd_allowed);
-  assign ram_rd_addr    = state_q == StRead ? work_addr : upd_rd_addr_i;
+  assign ram_rd_addr    = state_q == StRead ? work_addr_q : upd_rd_addr_i;
   assign rd_data_o      = coh_entry_t'(ram_rd_data);
 
   sx_ram_1r1w #(
@@ -341,7 +350,7 @@ module sx_disc_intake
 
   always_ff @(posedge clk_i) begin
     if (ram_wr_en) begin
-      write_addr_q <= work_addr;
+      write_addr_q <= work_addr_q;
       write_data_q <= ram_wr_data;
     end
   end
@@ -355,6 +364,7 @@ module sx_disc_intake
   `SX_ASSERT(SlotCountInRange, slot_count_q <= 2'd2)
   `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
   `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
+  `SX_ASSERT(AddressStillCurrent, state_q == StWrite |-> work_addr_q == work_addr)
   `SX_ASSERT(NoReadOfPendingWrite, write_q && ram_rd_en |-> ram_rd_addr != write_addr_q)
   `SX_ASSERT(EntryHeld, state_q == StDecide || state_q == StWrite |-> !$past(ram_rd_en))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))

@@ -65,7 +65,8 @@ closing the loop later starts without a jump.
 
 An invalid interval leaves the filters, the lock detector, the loss-of-lock
 count and the C/N0 sums unchanged and sends no commands. It still counts
-towards the record period and gets a tracking record with the invalid flag.
+towards the record period, and a tracking record that falls on it carries the
+invalid flag.
 
 Carrier loop
 ------------

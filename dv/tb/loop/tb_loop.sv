@@ -503,7 +503,7 @@ module tb_loop;
       d = base_interval(chan, gen);
       d.first = k == 0;
       d.epoch = 32'(k);
-      d.trk.loop.closed = 1'b1;
+      d.trk.loop.closed = k < 65;
       d.trk.loop.trk_rec = 1'b1;
       d.trk.loop.lol_limit = 8'd6;
       d.carr_freq = CarrFreqW'(longint'(500.0 * WordPerHz));
@@ -639,7 +639,8 @@ module tb_loop;
     run_cn0(10, 4'd6, 20, 64, 30.0, 256);
     run_cn0(11, 4'd7, 4, 64, 45.0, 256);
 
-    // Loss of lock, twice, with an invalid interval in between
+    // Loss of lock, twice, with an invalid interval in between and the
+    // second one in open loop
     run_loss_of_lock(100, 4'd2);
 
     // A new generation restarts channel 5 from the engine's frequency

@@ -12,5 +12,6 @@ Shaoxing-GNSS baseband
    search
    search_core
    disc
+   loop
    verification
    design_review

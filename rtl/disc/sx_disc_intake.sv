@@ -1,4 +1,4 @@
-// Coherent intake of the discriminator. Dumps wait in a two-entry FIFO and
+// Coherent intake of the discriminator. Dumps wait in two slots and
 // are taken one at a time: we reduce the epoch count modulo K four bits per
 // cycle, read the channel's accumulating entry, decide whether the dump
 // continues, starts or misses an interval, and write the sums back. Each
@@ -155,9 +155,18 @@ module sx_disc_intake
   logic [NumChannels-1:0] lost_q;
   chan_t chan;
   logic [CohAddrW-1:0] work_addr;
+  logic [CohAddrW-1:0] work_addr_q;
 
   assign chan      = work.chan;
   assign work_addr = {bank_q[chan], chan};
+
+  // The entry's address is taken during StMod, as the bank lookup is too slow
+  // for the macro's address pins. Only this dump's own write flips the bank.
+  always_ff @(posedge clk_i) begin
+    if (state_q == StMod) begin
+      work_addr_q <= work_addr;
+    end
+  end
 
   // Sum RAM, the intake reading first
   logic ram_rd_en;
@@ -165,12 +174,15 @@ module sx_disc_intake
   logic [EntryW-1:0] ram_rd_data;
   logic ram_wr_en;
   coh_entry_t ram_wr_data;
+  logic write_q;
+  logic [CohAddrW-1:0] write_addr_q;
+  coh_entry_t write_data_q;
   logic upd_rd_allowed;
 
   assign upd_rd_allowed = state_q == StIdle || state_q == StMod;
   assign upd_rd_ready_o = upd_rd_allowed;
   assign ram_rd_en      = state_q == StRead || (upd_rd_valid_i && upd_rd_allowed);
-  assign ram_rd_addr    = state_q == StRead ? work_addr : upd_rd_addr_i;
+  assign ram_rd_addr    = state_q == StRead ? work_addr_q : upd_rd_addr_i;
   assign rd_data_o      = coh_entry_t'(ram_rd_data);
 
   sx_ram_1r1w #(
@@ -181,9 +193,9 @@ module sx_disc_intake
       .rd_en_i  (ram_rd_en),
       .rd_addr_i(ram_rd_addr),
       .rd_data_o(ram_rd_data),
-      .wr_en_i  (ram_wr_en),
-      .wr_addr_i(work_addr),
-      .wr_data_i(ram_wr_data)
+      .wr_en_i  (write_q),
+      .wr_addr_i(write_addr_q),
+      .wr_data_i(write_data_q)
   );
 
   // Interval decision on the entry read in StRead, over two cycles
@@ -250,6 +262,7 @@ module sx_disc_intake
   end
 
   logic writing;
+  logic overrun_q;
   logic finishing;
   logic queue_in_ready;
   logic push;
@@ -323,7 +336,26 @@ module sx_disc_intake
     end
   end
 
-  assign overrun_o = dump_lost || refused;
+  // Write one cycle after StWrite, so the additions end in a flop rather than
+  // at the macro's data pins. The next read of the entry comes much later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q   <= 1'b0;
+      overrun_q <= 1'b0;
+    end else begin
+      write_q   <= ram_wr_en;
+      overrun_q <= dump_lost || refused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_wr_en) begin
+      write_addr_q <= work_addr_q;
+      write_data_q <= ram_wr_data;
+    end
+  end
+
+  assign overrun_o = overrun_q;
 
   `SX_ASSERT_KNOWN(StateKnown, state_q)
   `SX_ASSERT_KNOWN(OverrunKnown, overrun_o)
@@ -332,6 +364,8 @@ module sx_disc_intake
   `SX_ASSERT(SlotCountInRange, slot_count_q <= 2'd2)
   `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
   `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
+  `SX_ASSERT(AddressStillCurrent, state_q == StWrite |-> work_addr_q == work_addr)
+  `SX_ASSERT(NoReadOfPendingWrite, write_q && ram_rd_en |-> ram_rd_addr != write_addr_q)
   `SX_ASSERT(EntryHeld, state_q == StDecide || state_q == StWrite |-> !$past(ram_rd_en))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
 

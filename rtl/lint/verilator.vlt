@@ -12,11 +12,11 @@ lint_off -rule UNDRIVEN -file "syn/asap7_macros_bb.v"
 lint_off -rule UNUSEDSIGNAL -file "syn/asap7_macros_bb.v"
 lint_off -rule DECLFILENAME -file "syn/asap7_macros_bb.v"
 
-// The tick latch and the ready of the loop command lane feed units that are
-// not part of the block yet (tick store, loop engine).
+// The tick latch feeds the tick store, which is not part of the block yet.
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'tick_*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'cmd_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'loop_rec_ready'*"
+
+// No register counts the discriminator's overrun strobe yet.
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'disc_overrun'*"
 
 // Package constants also serve the testbenches and the C header check, so
 // some have no user in the RTL.
@@ -31,3 +31,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/port/sx_port_rec.sv" -match "*'dump'*"
 
 // The record FIFO's ready already says full, so its count is left open.
 lint_off -rule PINCONNECTEMPTY -file "rtl/port/sx_port_rec.sv" -match "*count_o*"
+
+// The loop engine needs only the channel split of the partition.
+lint_off -rule UNUSEDSIGNAL -file "rtl/loop/sx_loop.sv" -match "*'part_i'*"

@@ -177,9 +177,8 @@ otherwise                           ``floor(|diff| * d * 128 / den)``, with
 ==================================  =========================================
 
 Before the divide, ``den`` and ``|diff|`` are halved together until ``den`` is
-below 2^24, so the numerator fits the 48-bit divider. The divide is an
-iterative restoring divider (``sx_search_div``) with the request and response
-ports of the shared ``sx_div``, so either can serve here.
+below 2^24, so the numerator fits the 48-bit divider. The divide goes
+through our own instance of the iterative divider ``sx_div``.
 
 Inside the searched window the centre is the largest of the three values, so
 ``|diff| <= den`` and the offset stays within half a step. The limit of one

@@ -165,7 +165,7 @@ module sx_search_refine
 
   // A divide still running after an abort answers into the idle state and is
   // ignored, since the next job needs far longer to get back here.
-  sx_search_div #(
+  sx_div #(
       .NumW (DivNumW),
       .DenW (DivDenW),
       .QuotW(DivQuotW)

@@ -2,7 +2,6 @@ rtl/common/sx_pkg.sv
 -f rtl/common/common.f
 rtl/search/sx_search_pkg.sv
 rtl/search/sx_search_grid_mul.sv
-rtl/search/sx_search_div.sv
 rtl/search/sx_search_snap.sv
 rtl/search/sx_search_replica.sv
 rtl/search/sx_search_replica_line.sv

@@ -200,27 +200,33 @@ unknown and written as zero. The products use one shift-and-add multiplier
 (68 by 47 bits).
 
 The commands go out one at a time on lane 2, each waiting for its response.
-They carry ``src = SrcSearch``, the job's client and the global channel. Their
-``gen`` is zero, because the scheduler does not check the search lane's
-generation.
+They carry ``src = SrcSearch``, the job's client, the global channel and the
+channel's generation from step 0. The scheduler checks that generation on
+the search lane's control writes only, and it drops a search control write to
+a channel whose LOOP word selects closed loop, because the host owns the
+control words of an open-loop channel and the search lane counts as the host.
 
 ======  ======================  ==========================================
 step    command                 data
 ======  ======================  ==========================================
-0-3     ``OpCfgRead``           INIT_CODE, INIT_FRAC, INIT_CARR, START
-4-6     ``OpCtlRead``           FREQ_LO, FREQ_HI, CODE_RATE
-7-10    ``OpCfgWrite``          INIT_CODE (chip, secondary 0), INIT_FRAC, INIT_CARR = 0, START = B
-11-13   ``OpCtlWrite``          FREQ_LO = F[31:0], FREQ_HI = F[47:32], CODE_RATE = C'
-14      ``OpEnable``            none
+0       ``OpStateRead``         STATE, for the generation in bits 5:2
+1-4     ``OpCfgRead``           INIT_CODE, INIT_FRAC, INIT_CARR, START
+5-7     ``OpCtlRead``           FREQ_LO, FREQ_HI, CODE_RATE
+8-11    ``OpCfgWrite``          INIT_CODE (chip, secondary 0), INIT_FRAC, INIT_CARR = 0, START = B
+12-14   ``OpCtlWrite``          FREQ_LO = F[31:0], FREQ_HI = F[47:32], CODE_RATE = C'
+15      ``OpEnable``            none
 ======  ======================  ==========================================
 
 The first response other than ``accepted`` ends the sequence. Every word
-written so far is then written back with the value read in steps 0 to 6,
+written so far is then written back with the value read in steps 1 to 7,
 newest first, and the undo responses are not checked. So a refused write or
 enable leaves the channel's words as they were and the channel disabled. The
 record gives the refused step and its status. For example, a channel that is
-already enabled refuses step 7 with ``busy`` and nothing is written, and an
-enable over quota (step 14) is followed by seven undo writes.
+already enabled refuses step 8 with ``busy`` and nothing is written, a
+closed-loop channel refuses step 12 with ``stale`` and four undo writes
+follow, and an enable over quota (step 15) is followed by seven undo writes.
+Software that wants a handed-over channel in closed loop therefore leaves it
+in open loop for the hand-over and switches LOOP afterwards.
 
 Result record
 -------------
@@ -243,7 +249,7 @@ bits        field
 14          the job captured a new snapshot
 22:16       hand-over channel, relative to the client
 26:24       outcome (``admit_e``) of the refused step, 0 when none was refused
-31:28       refused or first step not issued (0 to 14), 15 when the hand-over completed or was not attempted
+31:27       refused or first step not issued (0 to 15), 31 when the hand-over completed or was not attempted
 63:32       grid peak
 111:64      grid sum
 138:128     peak phase index
@@ -262,7 +268,7 @@ bits        field
 
 Bits 320 to 511 are zero unless bit 12 is set. A record of a queued job that
 was cancelled has only bits 3:0, 6, 10:8, 11 and 22:16 set. An accepted
-hand-over has bit 12 set, outcome 0 and step 15. A cancel that stopped the
+hand-over has bit 12 set, outcome 0 and step 31. A cancel that stopped the
 hand-over has outcome 0 and names the first step that was not issued.
 
 Verification

@@ -105,7 +105,7 @@ module sx_search
   logic handover_done;
   logic handover_attempted;
   admit_e handover_outcome;
-  logic [3:0] handover_refused_step;
+  logic [StepW-1:0] handover_refused_step;
   handover_t handover_projected;
 
   // Result

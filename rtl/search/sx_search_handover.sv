@@ -1,9 +1,10 @@
 // Hand-over of a detection to a tracking channel. We project the refined code
 // phase and carrier to a start block a fixed margin ahead of the sample
 // counter, with one iterative multiplier and one iterative divider for the
-// modulo. Then lane 2 of the command port saves the seven channel words,
-// writes the projected ones and enables the channel. A refused write or
-// enable puts the saved words back, so a refusal leaves the channel as it was.
+// modulo. Then lane 2 of the command port reads the channel's generation,
+// which its control writes must carry, saves the seven channel words, writes
+// the projected ones and enables the channel. A refused write or enable puts
+// the saved words back, so a refusal leaves the channel as it was.
 
 `include "sx_assert.svh"
 
@@ -11,26 +12,26 @@ module sx_search_handover
   import sx_pkg::*;
   import sx_search_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  sample_index_t        count_i,
-    input  logic                 start_i,
-    input  logic                 abort_i,
-    input  srch_job_t            job_i,
-    input  logic                 client_i,
-    input  core_result_t         result_i,
-    input  logic                 fine_valid_i,
-    input  logic signed   [31:0] fine_hz_i,
-    output logic                 done_o,
-    output logic                 attempted_o,
-    output admit_e               outcome_o,
-    output logic          [ 3:0] refused_step_o,
-    output handover_t            projected_o,
-    output logic                 cmd_valid_o,
-    input  logic                 cmd_ready_i,
-    output cmd_t                 cmd_o,
-    input  logic                 rsp_valid_i,
-    input  rsp_t                 rsp_i
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  sample_index_t             count_i,
+    input  logic                      start_i,
+    input  logic                      abort_i,
+    input  srch_job_t                 job_i,
+    input  logic                      client_i,
+    input  core_result_t              result_i,
+    input  logic                      fine_valid_i,
+    input  logic signed   [     31:0] fine_hz_i,
+    output logic                      done_o,
+    output logic                      attempted_o,
+    output admit_e                    outcome_o,
+    output logic          [StepW-1:0] refused_step_o,
+    output handover_t                 projected_o,
+    output logic                      cmd_valid_o,
+    input  logic                      cmd_ready_i,
+    output cmd_t                      cmd_o,
+    input  logic                      rsp_valid_i,
+    input  rsp_t                      rsp_i
 );
 
   // The channel starts 16 blocks (about 100 us) after the projection begins,
@@ -78,7 +79,8 @@ module sx_search_handover
   logic stop_q;
   logic attempted_q;
   admit_e outcome_q;
-  logic [3:0] refused_q;
+  logic [StepW-1:0] refused_q;
+  gen_t gen_q;
   logic [HandoverWords-1:0][31:0] saved_q;
   logic done_q;
 
@@ -105,6 +107,7 @@ module sx_search_handover
   logic accepted;
   logic halt;
   logic [3:0] written;
+  logic saving;
   logic unused_fields;
 
   chan_reg_e word;
@@ -190,12 +193,12 @@ module sx_search_handover
   always_comb begin
     if (restoring_q) begin
       word_index = restore_q;
-    end else if (step_q == StepEnable) begin
+    end else if (step_q == StepEnable || step_q < StepRead) begin
       word_index = '0;
-    end else if (step_q >= StepW'(HandoverWords)) begin
-      word_index = 3'(step_q - StepW'(HandoverWords));
+    end else if (step_q >= StepWrite) begin
+      word_index = 3'(step_q - StepWrite);
     end else begin
-      word_index = 3'(step_q);
+      word_index = 3'(step_q - StepRead);
     end
     case (word_index)
       3'd0: word = RegInitCode;
@@ -213,14 +216,17 @@ module sx_search_handover
     cmd_o.client = client_i;
     cmd_o.chan = job_i.handover_chan;
     cmd_o.word = word;
-    cmd_o.gen = '0;
+    cmd_o.gen = gen_q;
     cmd_o.data = '0;
     if (restoring_q) begin
       cmd_o.op   = word_index < 3'd4 ? OpCfgWrite : OpCtlWrite;
       cmd_o.data = saved_q[word_index];
+    end else if (step_q < StepRead) begin
+      cmd_o.op   = OpStateRead;
+      cmd_o.word = RegState;
     end else if (step_q == StepEnable) begin
       cmd_o.op = OpEnable;
-    end else if (step_q >= StepW'(HandoverWords)) begin
+    end else if (step_q >= StepWrite) begin
       cmd_o.op   = word_index < 3'd4 ? OpCfgWrite : OpCtlWrite;
       cmd_o.data = new_words[word_index];
     end else begin
@@ -240,8 +246,8 @@ module sx_search_handover
     phase = elapsed_q < 0 && remainder != '0 ? modulus - remainder : remainder;
     accepted = rsp_i.status == AdmitAccepted;
     halt = !accepted || ((stop_q || abort_i) && step_q != StepEnable);
-    written = step_q < StepW'(HandoverWords) ? '0 :
-        4'(step_q - StepW'(HandoverWords)) + 4'(accepted);
+    written = step_q < StepWrite ? '0 : 4'(step_q - StepWrite) + 4'(accepted);
+    saving = accepted && step_q >= StepRead && step_q < StepWrite;
   end
 
   // Sequencer
@@ -266,6 +272,7 @@ module sx_search_handover
       outcome_q     <= AdmitAccepted;
       refused_q     <= StepNone;
       saved_q       <= '0;
+      gen_q         <= '0;
       done_q        <= 1'b0;
       phase_num_q   <= '0;
       mul_started_q <= 1'b0;
@@ -379,14 +386,17 @@ module sx_search_handover
                   state_q   <= HoSend;
                 end
               end else begin
-                if (accepted && step_q < StepW'(HandoverWords)) begin
-                  saved_q[step_q[2:0]] <= rsp_i.data;
+                if (saving) begin
+                  saved_q[3'(step_q-StepRead)] <= rsp_i.data;
+                end
+                if (accepted && step_q < StepRead) begin
+                  gen_q <= rsp_i.data[5:2];
                 end
                 if (!accepted) begin
                   outcome_q <= rsp_i.status;
-                  refused_q <= 4'(step_q);
+                  refused_q <= step_q;
                 end else if (halt) begin
-                  refused_q <= 4'(step_q + 1'b1);
+                  refused_q <= step_q + 1'b1;
                 end
 
                 // Undo every write made so far, newest first

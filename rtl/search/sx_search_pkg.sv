@@ -43,11 +43,14 @@ package sx_search_pkg;
     SlotDropped = 2'd3
   } slot_state_e;
 
-  // Hand-over command steps: save the seven words, write them, enable
+  // Hand-over command steps: read the channel state for its generation, save
+  // the seven words, write them, enable
   localparam int unsigned HandoverWords = 7;
   localparam int unsigned StepW = 5;
-  localparam logic [StepW-1:0] StepEnable = StepW'(2 * HandoverWords);
-  localparam logic [3:0] StepNone = 4'hF;
+  localparam logic [StepW-1:0] StepRead = StepW'(1);
+  localparam logic [StepW-1:0] StepWrite = StepW'(1 + HandoverWords);
+  localparam logic [StepW-1:0] StepEnable = StepW'(1 + 2 * HandoverWords);
+  localparam logic [StepW-1:0] StepNone = '1;
 
   // Projected channel state written by a hand-over
   typedef struct packed {
@@ -71,7 +74,7 @@ package sx_search_pkg;
     logic                   captured;
     chan_t                  chan;
     admit_e                 outcome;
-    logic [3:0]             refused_step;
+    logic [StepW-1:0]       refused_step;
     core_result_t           core;
     logic signed [31:0]     fine_hz;
     handover_t              projected;

@@ -47,7 +47,7 @@ module sx_search_result
     d[14] = r.captured;
     d[22:16] = relative;
     d[26:24] = r.outcome;
-    d[31:28] = r.refused_step;
+    d[31:27] = r.refused_step;
 
     // Grid
     d[63:32] = r.core.peak;

@@ -122,6 +122,8 @@ module tb_search;
   // Lane model: seven words and an enable bit per channel
   logic [31:0] lane_regs[NumChannels][HandoverWords];
   logic lane_enabled[NumChannels];
+  logic lane_closed[NumChannels];
+  gen_t lane_gen[NumChannels];
   logic [31:0] lane_before[HandoverWords];
   lane_log_t lane_log[$];
   sample_index_t first_cmd_count;
@@ -199,6 +201,10 @@ module tb_search;
         if (lane_log.size() == 0) first_cmd_count = count;
         check(c.src == SrcSearch, "command source is not the search lane");
         case (c.op)
+          OpStateRead: begin
+            check(c.word == RegState, "state read of another word");
+            data = {26'b0, lane_gen[c.chan], 1'b0, lane_enabled[c.chan]};
+          end
           OpCfgRead, OpCtlRead: begin
             check(w >= 0, "read of a word the hand-over does not use");
             check((w < 4) == (c.op == OpCfgRead), "read with the wrong bank");
@@ -207,7 +213,11 @@ module tb_search;
           OpCfgWrite, OpCtlWrite: begin
             check(w >= 0, "write of a word the hand-over does not use");
             check((w < 4) == (c.op == OpCfgWrite), "write with the wrong bank");
+            // The scheduler checks the search lane's generation and loop
+            // mode on control writes only
             if (lane_enabled[c.chan] && w < 4) status = AdmitBusy;
+            else if (w >= 4 && (c.gen != lane_gen[c.chan] || lane_closed[c.chan]))
+              status = AdmitStale;
             else lane_regs[c.chan][w] = c.data;
           end
           OpEnable: begin
@@ -217,6 +227,7 @@ module tb_search;
               status = $urandom_range(0, 1) != 0 ? AdmitOverQuota : AdmitOverTotal;
             end else begin
               lane_enabled[c.chan] = 1'b1;
+              lane_gen[c.chan] = lane_gen[c.chan] + 1'b1;
             end
           end
           default: fail("unexpected command op");
@@ -473,7 +484,7 @@ module tb_search;
     int n = lane_log.size();
     int chan = int'(job.handover_chan);
     admit_e outcome = admit_e'(d[26:24]);
-    int stop_step = int'(d[31:28]);
+    int stop_step = int'(d[31:27]);
     logic [31:0] start_block = d[351:320];
     logic [ChipW-1:0] chip = d[365:352];
     logic [31:0] frac = d[415:384];
@@ -517,7 +528,7 @@ module tb_search;
         fail($sformatf("projected code phase %f, expected %f", got, wrapped));
     end
 
-    // Command sequence: seven reads, seven writes, enable, undo on refusal
+    // Command sequence: state, seven reads, seven writes, enable, undo on refusal
     begin
       int step = 0;
       int refused = -1;
@@ -525,32 +536,34 @@ module tb_search;
         lane_log_t e = lane_log[k];
         check(int'(e.chan) == chan, "hand-over command to another channel");
         if (refused < 0) begin
-          if (step < HandoverWords) begin
-            check(e.cmd.op inside {OpCfgRead, OpCtlRead} && word_of(e.cmd.word) == step, $sformatf(
-                  "step %0d is not the read of word %0d", step, step));
-          end else if (step < 2 * HandoverWords) begin
+          if (step == 0) begin
+            check(e.cmd.op == OpStateRead, "step 0 is not the state read");
+          end else if (step <= HandoverWords) begin
+            check(e.cmd.op inside {OpCfgRead, OpCtlRead} && word_of(e.cmd.word) == step - 1,
+                  $sformatf("step %0d is not the read of word %0d", step, step - 1));
+          end else if (step <= 2 * HandoverWords) begin
             check(e.cmd.op inside {OpCfgWrite, OpCtlWrite} && word_of(e.cmd.word
-                  ) == step - HandoverWords, $sformatf(
-                  "step %0d is not a write of word %0d", step, step - HandoverWords));
+                  ) == step - HandoverWords - 1, $sformatf(
+                  "step %0d is not a write of word %0d", step, step - HandoverWords - 1));
           end else begin
-            check(e.cmd.op == OpEnable, "step 14 is not the enable");
+            check(e.cmd.op == OpEnable, "step 15 is not the enable");
           end
           if (e.status != AdmitAccepted) refused = step;
           step++;
         end else begin
-          int undo = (refused >= HandoverWords ? refused - HandoverWords : 0) - 1 -
+          int undo = (refused > HandoverWords ? refused - HandoverWords - 1 : 0) - 1 -
               (k - refused - 1);
           check(e.cmd.op inside {OpCfgWrite, OpCtlWrite} && word_of(e.cmd.word
                 ) == undo && e.cmd.data == lane_before[undo], $sformatf("undo command %0d wrong", k
                 ));
         end
       end
-      expected_count = refused < 0 ? 2 * HandoverWords + 1 :
-          refused + 1 + (refused >= HandoverWords ? refused - HandoverWords : 0);
+      expected_count = refused < 0 ? 2 * HandoverWords + 2 :
+          refused + 1 + (refused > HandoverWords ? refused - HandoverWords - 1 : 0);
       check(n == expected_count, $sformatf("%0d hand-over commands, expected %0d", n, expected_count
             ));
       if (refused < 0) begin
-        check(outcome == AdmitAccepted && stop_step == 15, "accepted hand-over reports a stop");
+        check(outcome == AdmitAccepted && stop_step == 31, "accepted hand-over reports a stop");
         check(lane_enabled[chan], "accepted hand-over left the channel disabled");
         check(
             lane_regs[chan][0] == {18'b0, chip} && lane_regs[chan][1] == frac &&
@@ -637,7 +650,7 @@ module tb_search;
             check(!(e.job.handover && r.detected && !r.invalid_snap && !e.cancel_sent),
                   "hand-over missing");
             check(lane_log.size() == 0, "commands without a hand-over");
-            check(d[26:24] == '0 && d[31:28] == 4'hF && d[511:320] == '0,
+            check(d[26:24] == '0 && d[31:27] == 5'h1F && d[511:320] == '0,
                   "hand-over fields set without a hand-over");
           end
         end
@@ -889,6 +902,8 @@ module tb_search;
     next_id = 16'd1;
     for (int ch = 0; ch < NumChannels; ch++) begin
       lane_enabled[ch] = 1'b0;
+      lane_closed[ch] = $urandom_range(0, 7) == 0;
+      lane_gen[ch] = gen_t'($urandom);
       for (int w = 0; w < HandoverWords; w++) lane_regs[ch][w] = $urandom;
     end
     rst_n = 1'b0;

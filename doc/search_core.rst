@@ -264,10 +264,10 @@ Implementation
 --------------
 
 Synthesized alone with the project's flow and timing script (``sx_search_core``
-as the top, slow corner, before placement), the datapath takes 76,293 standard
-cells and 39,100 um^2 with ten ``fakeram7_256x256`` macros for the snapshot and
+as the top, slow corner, before placement), the datapath takes 76,600 standard
+cells and 39,130 um^2 with ten ``fakeram7_256x256`` macros for the snapshot and
 two ``fakeregfile_128x64`` macros for the delay line. The worst setup slack is
-+204 ps, on a step of the refinement multiplier. Most of the cells are the 64
++270 ps. Most of the cells are the 64
 correlators with their holding bank and the 64 non-coherent sums.
 
 Verification

@@ -295,16 +295,16 @@ scheduler's lane 2, and checks:
 
 Two flood runs keep both clients backlogged for 200 jobs while client 0 also
 cancels and resubmits, and compare every pick with the model. A last run has
-client 0 flood with maximal jobs while client 1 submits now and then from
-idle. Results with seed 81:
+client 0 flood with large jobs while client 1 now and then submits a maximal
+job from idle, so a debt that was not paid off shows as a late start. Results with seed 81:
 
 =============================================  ===========  ============
 measure                                        result       target
 =============================================  ===========  ============
-client 1 share of cost, weights 1:1            0.499        0.5 +- 5%
-client 1 share of cost, weights 3:1            0.254        0.25 +- 5%
-worst start delay of an idle client's job      21,824       25,952 cycles
-worst fine-frequency error                     0.024 Hz     0.1 Hz
+client 1 share of cost, weights 1:1            0.500        0.5 +- 5%
+client 1 share of cost, weights 3:1            0.255        0.25 +- 5%
+worst start delay of an idle client's job      13,202       25,952 cycles
+worst fine-frequency error                     0.015 Hz     0.1 Hz
 =============================================  ===========  ============
 
 The latency bound is one maximal job at the stand-in's pace (21,952 cycles)

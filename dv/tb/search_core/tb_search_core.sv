@@ -367,6 +367,9 @@ module tb_search_core;
   int random_jobs;
 
   initial begin
+    // Reset falls before the first clock edge whatever its random start value
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     errors = 0;
     cycle = 0;
     results_seen = 0;
@@ -421,7 +424,6 @@ module tb_search_core;
       model.store(n, satellite.decimated_i[n], satellite.decimated_q[n]);
     end
 
-    rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);

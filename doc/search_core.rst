@@ -177,9 +177,8 @@ otherwise                           ``floor(|diff| * d * 128 / den)``, with
 ==================================  =========================================
 
 Before the divide, ``den`` and ``|diff|`` are halved together until ``den`` is
-below 2^24, so the numerator fits the 48-bit divider. The divide is an
-iterative restoring divider (``sx_search_div``) with the request and response
-ports of the shared ``sx_div``, so either can serve here.
+below 2^24, so the numerator fits the 48-bit divider. The divide goes
+through our own instance of the iterative divider ``sx_div``.
 
 Inside the searched window the centre is the largest of the three values, so
 ``|diff| <= den`` and the offset stays within half a step. The limit of one
@@ -260,6 +259,16 @@ field             value
 ``snap_start``    raw index of the snapshot's first sample
 ``capture``       capture number of the snapshot searched
 ================  ============================================================
+
+Implementation
+--------------
+
+Synthesized alone with the project's flow and timing script (``sx_search_core``
+as the top, slow corner, before placement), the datapath takes 76,600 standard
+cells and 39,130 um^2 with ten ``fakeram7_256x256`` macros for the snapshot and
+two ``fakeregfile_128x64`` macros for the delay line. The worst setup slack is
++270 ps. Most of the cells are the 64
+correlators with their holding bank and the 64 non-coherent sums.
 
 Verification
 ------------

@@ -86,7 +86,7 @@ package sx_ref_trk_pkg;
   endclass
 
   // Outcomes of the code discriminator that the envelope tolerance admits.
-  // Index 0 is the outcome of the exact envelopes.
+  // Index 0 is the outcome of the exact comparisons.
   class sx_ref_code_est;
     real chips[$];
     int  cases[$];
@@ -117,133 +117,287 @@ package sx_ref_trk_pkg;
     endfunction
   endclass
 
-  // Correlator-array code discriminator and carrier discriminators
-  class sx_ref_disc;
-    // Cases 1 and 10 compare the ε tap with the tap this many quarter chips
-    // further in (the paper's text reads U(x1) - U(x3), its table U(x1) - U(x2))
-    int edge_step = 2;
-    // The vertex is clamped to its interpolation interval when set
-    bit clamp = 1'b1;
+  // Result of the bit-exact vectoring CORDIC
+  typedef struct {
+    longint magnitude;
+    int     angle;
+  } sx_ref_cordic_t;
 
-    // Envelope of a tap from its coherent sums
+  // Fixed-point results of one interval
+  typedef struct {
+    longint env[NumTaps];
+    longint peak_env;
+    int     code_case;
+    int     code_err;
+    int     phase_err;
+    int     freq_err;
+  } sx_ref_disc_fixed_t;
+
+  // Correlator-array code discriminator and carrier discriminators. Taps are
+  // numbered 0 to 8 as in the dump, tap j at (j - 4) / 4 chip, with L = 4 - N
+  // and R = 4 + N the edge taps.
+  class sx_ref_disc;
+    static function real abs(real x);
+      return x < 0.0 ? -x : x;
+    endfunction
+
     static function real envelope(real i, real q);
       return $sqrt(i * i + q * q);
     endfunction
 
-    // Offset of tap p (1 .. 2N+1, the paper's numbering) in chips
-    static function real tap_x(int n, int p);
-      return real'(p - 1 - n) / 4.0;
+    static function real tap_x(int j);
+      return real'(j - 4) / 4.0;
     endfunction
 
-    // Vertex of the constrained least-squares quadratic through u1 and u2 and
-    // fitted to u0 and u3, nodes a quarter chip apart, as a fraction of the
-    // interval from the u1 node
-    function real vertex(real u0, real u1, real u2, real u3);
-      real den = u1 + u2 - u0 - u3;
-      real t;
-      if (den <= 0.0) t = (u2 > u1) ? 1.0 : 0.0;
-      else t = 0.5 + 2.0 * (u2 - u1) / den;
-      if (clamp && t < 0.0) t = 0.0;
-      if (clamp && t > 1.0) t = 1.0;
-      return t;
+    // Decision of the case table on envelopes u, given as reals so that the
+    // exact and the fixed-point path share it. A tie within tol goes the way
+    // of right_tie, out_tie or max_pick where the caller asks for it.
+    static function int decide(real u[NumTaps], int n, int eps, int max_pick, int out_tie,
+                               int right_tie, real tol, output int m, output bit right);
+      real eps_tol = 128.0 * tol;
+      int  lo = 4 - n;
+      int  hi = 4 + n;
+      real peak = -1.0;
+      int  test;
+      real diff;
+      bit  fails;
+      m = lo;
+      for (int j = lo; j <= hi; j++) if (u[j] > peak) peak = u[j];
+      if (peak <= 0.0) return 0;
+      if (max_pick < 0) begin
+        for (int j = hi; j >= lo; j--) if (u[j] == peak) m = j;
+      end else begin
+        m = max_pick;
+      end
+      right = 1'b0;
+
+      // ε test one chip inside the near edge
+      if (m >= hi - 1 || m <= lo + 1) begin
+        test  = (m >= hi - 1) ? hi - 4 : lo + 4;
+        diff  = 64.0 * u[test] - real'(eps) * peak;
+        fails = (out_tie < 0 || abs(diff) > eps_tol) ? diff < 0.0 : out_tie == 1;
+        if (fails) return (m >= hi - 1) ? 1 : 10;
+      end
+
+      if (m == hi) begin
+        right = 1'b0;
+        return 2;
+      end
+      if (m == lo) begin
+        right = 1'b1;
+        return 9;
+      end
+      if (m == hi - 1) begin
+        diff  = u[hi] - u[hi-2];
+        right = (right_tie < 0 || abs(diff) > tol) ? diff > 0.0 : right_tie == 1;
+        return right ? 3 : 4;
+      end
+      if (m == lo + 1) begin
+        diff  = u[lo+2] - u[lo];
+        right = (right_tie < 0 || abs(diff) > tol) ? diff >= 0.0 : right_tie == 1;
+        return right ? 7 : 8;
+      end
+      diff = u[m+1] - u[m-1];
+      right = (right_tie < 0 || abs(diff) > tol) ? (diff > 0.0 || (diff == 0.0 && m < 4)) :
+          right_tie == 1;
+      return right ? 5 : 6;
     endfunction
 
-    // Every outcome reachable when each comparison within tol of its
-    // threshold may go either way. u[1..2N+1] in the paper's numbering,
-    // eps in 1/64 of the largest envelope. Index 0 holds the outcome of the
-    // exact comparisons, with the lowest tap winning a tie for the largest.
-    function sx_ref_code_est code(real u[10], int n, int eps, real tol);
+    // Interval [k, k + 1] of a case and its four nodes, virtual ones included
+    static function void nodes(real u[NumTaps], int n, int m, bit right, output int k,
+                               output real v[4]);
+      int lo = 4 - n;
+      int hi = 4 + n;
+      k = right ? m : m - 1;
+      for (int i = 0; i < 4; i++) begin
+        int j = k - 1 + i;
+        if (j > hi) v[i] = u[hi-2] + u[hi] - u[hi-1];
+        else if (j < lo) v[i] = u[lo+2] + u[lo] - u[lo+1];
+        else v[i] = u[j];
+      end
+    endfunction
+
+    // Estimate in chips on exact envelopes
+    static function real estimate(real u[NumTaps], int n, int code_case, int m, bit right);
+      int k;
+      real v[4];
+      real peak = 0.0;
+      real den;
+      real f;
+      for (int j = 4 - n; j <= 4 + n; j++) if (u[j] > peak) peak = u[j];
+      if (code_case == 0) return 0.0;
+      if (code_case == 1) return real'(n) * abs(u[n] - u[n+1]) / peak;
+      if (code_case == 10) return -real'(n) * abs(u[4-n+4] - u[4-n+3]) / peak;
+      nodes(u, n, m, right, k, v);
+      den = v[1] + v[2] - v[0] - v[3];
+      f   = (den <= 0.0) ? 0.125 : abs(v[2] - v[1]) / (2.0 * den);
+      if (f > 0.125) f = 0.125;
+      if (v[2] < v[1]) f = -f;
+      else if (v[2] == v[1]) f = 0.0;
+      return real'(2 * k - 7) / 8.0 + f;
+    endfunction
+
+    // Every outcome that comparisons within tol of their thresholds admit,
+    // on exact envelopes; index 0 is the outcome of exact comparisons
+    static function sx_ref_code_est code(real u[NumTaps], int n, int eps, real tol);
       sx_ref_code_est est = new();
-      int last = 2 * n + 1;
-      int m = 1;
-      real peak = u[1];
-      real threshold;
-      for (int p = 2; p <= last; p++) begin
-        if (u[p] > peak) begin
-          peak = u[p];
-          m = p;
-        end
-      end
+      int m;
+      bit right;
+      int code_case;
+      real peak = 0.0;
+      for (int j = 4 - n; j <= 4 + n; j++) if (u[j] > peak) peak = u[j];
       est.peak  = peak;
-      threshold = real'(eps) * peak / 64.0;
-
-      // Nothing to interpolate without a signal
-      if (peak <= 0.0) begin
-        est.add(0.0, 5);
-        return est;
-      end
-
-      // Exact decisions
-      outcome(est, u, n, m, outside(u, n, m, threshold), m == 1 || (m != last && u[m+1] > u[m-1]));
-      if (tol <= 0.0) return est;
-
-      // Decisions near a tie
-      for (int p = 1; p <= last; p++) begin
-        if (u[p] < peak - tol) continue;
-        for (int out = 0; out < 2; out++) begin
-          if (out == 1 && !out_allowed(u, n, p, threshold, 2.0 * tol, 1'b1)) continue;
-          if (out == 0 && !out_allowed(u, n, p, threshold, 2.0 * tol, 1'b0)) continue;
-          for (int right = 0; right < 2; right++) begin
-            if (p == last && right == 1) continue;
-            if (p == 1 && right == 0) continue;
-            if (p != last && p != 1) begin
-              if (right == 1 && u[p+1] - u[p-1] <= -tol) continue;
-              if (right == 0 && u[p+1] - u[p-1] > tol) continue;
-            end
-            outcome(est, u, n, p, out == 1, right == 1);
+      code_case = decide(u, n, eps, -1, -1, -1, 0.0, m, right);
+      est.add(estimate(u, n, code_case, m, right), code_case);
+      if (tol <= 0.0 || peak <= 0.0) return est;
+      for (int pick = 4 - n; pick <= 4 + n; pick++) begin
+        if (u[pick] < peak - tol) continue;
+        for (int out_tie = 0; out_tie < 2; out_tie++) begin
+          for (int right_tie = 0; right_tie < 2; right_tie++) begin
+            code_case = decide(u, n, eps, pick, out_tie, right_tie, tol, m, right);
+            est.add(estimate(u, n, code_case, m, right), code_case);
           end
         end
       end
       return est;
     endfunction
 
-    // Case 1 or 10: the largest tap at an edge pair and the tap a chip
-    // further in below the threshold
-    static function bit outside(real u[10], int n, int m, real threshold);
-      int last = 2 * n + 1;
-      if (m >= last - 1) return u[last-4] < threshold;
-      if (m <= 2) return u[5] < threshold;
-      return 1'b0;
+    // Vectoring CORDIC, bit for bit as the discriminator computes it
+    static function sx_ref_cordic_t cordic(longint x, longint y, bit four_quadrant);
+      sx_ref_cordic_t result;
+      longint xr = x * 16;
+      longint yr = y * 16;
+      longint z = 0;
+      longint angles[18] = '{
+          2097152,
+          1238021,
+          654136,
+          332050,
+          166669,
+          83416,
+          41718,
+          20860,
+          10430,
+          5215,
+          2608,
+          1304,
+          652,
+          326,
+          163,
+          81,
+          41,
+          20
+      };
+      if (xr < 0) begin
+        xr = -xr;
+        yr = -yr;
+        if (four_quadrant) z = 64'd8388608;
+      end
+      for (int i = 0; i < 18; i++) begin
+        longint xn;
+        longint yn;
+        if (yr >= 0) begin
+          xn = xr + (yr >>> i);
+          yn = yr - (xr >>> i);
+          z  = z + angles[i];
+        end else begin
+          xn = xr - (yr >>> i);
+          yn = yr + (xr >>> i);
+          z  = z - angles[i];
+        end
+        xr = xn;
+        yr = yn;
+      end
+      // The angle register is 24 bits and wraps
+      z = z & 64'hFF_FFFF;
+      if (z >= 64'h80_0000) z = z - 64'h100_0000;
+      result.magnitude = xr >>> 4;
+      result.angle = int'($signed(16'((z + 128) >>> 8)));
+      return result;
     endfunction
 
-    static function bit out_allowed(real u[10], int n, int m, real threshold, real tol, bit out);
-      int  last = 2 * n + 1;
-      real inner;
-      if (m >= last - 1) inner = u[last-4];
-      else if (m <= 2) inner = u[5];
-      else return !out;
-      return out ? inner < threshold + tol : inner >= threshold - tol;
+    // Mantissa of a prompt for the cross and dot products
+    static function void normalize(longint i, longint q, output longint mi, output longint mq);
+      longint a = (i < 0 ? -i : i) > (q < 0 ? -q : q) ? (i < 0 ? -i : i) : (q < 0 ? -q : q);
+      int bits = 0;
+      int shift;
+      while (a > 0) begin
+        bits++;
+        a = a >> 1;
+      end
+      shift = bits > 15 ? bits - 15 : 0;
+      mi = i >>> shift;
+      mq = q >>> shift;
     endfunction
 
-    protected function void outcome(sx_ref_code_est est, real u[10], int n, int m, bit out,
-                                    bit right);
-      int  last = 2 * n + 1;
-      real peak = est.peak;
-      if (out && m >= last - 1) est.add(real'(n) * abs(u[last-4] - u[last-4+edge_step]) / peak, 1);
-      else if (out) est.add(-real'(n) * abs(u[5] - u[5-edge_step]) / peak, 10);
-      else interpolate(est, u, n, m, right);
-    endfunction
+    // Every fixed-point result of an interval from its coherent sums
+    static function sx_ref_disc_fixed_t fixed(longint sum_i[NumCorr], longint sum_q[NumCorr], int n,
+                                              int eps, bit pilot, bit prev_ok, longint prev_i,
+                                              longint prev_q);
+      sx_ref_disc_fixed_t r;
+      real u[NumTaps];
+      longint peak = 0;
+      int m;
+      bit right;
+      for (int j = 0; j < NumTaps; j++) begin
+        r.env[j] = 0;
+        u[j] = 0.0;
+      end
+      for (int j = 4 - n; j <= 4 + n; j++) begin
+        sx_ref_cordic_t c = cordic(sum_i[j], sum_q[j], 1'b1);
+        r.env[j] = c.magnitude;
+        u[j] = real'(c.magnitude);
+        if (c.magnitude > peak) peak = c.magnitude;
+      end
+      r.peak_env  = (peak * 39797) >>> 16;
 
-    protected function void interpolate(sx_ref_code_est est, real u[10], int n, int m, bit right);
-      int  last = 2 * n + 1;
-      int  lo = right ? m : m - 1;
-      real u0;
-      real u3;
-      int  code_case;
-      // Cases by where the interval sits
-      if (lo == last - 1) code_case = (m == last) ? 2 : 3;
-      else if (lo == 1) code_case = (m == 1) ? 9 : 8;
-      else if (m == last - 1) code_case = 4;
-      else if (m == 2) code_case = 7;
-      else code_case = right ? 5 : 6;
-      // Virtual correlator a quarter chip beyond an edge
-      u0 = (lo == 1) ? u[3] + u[1] - u[2] : u[lo-1];
-      u3 = (lo == last - 1) ? u[last-2] + u[last] - u[last-1] : u[lo+2];
-      est.add(tap_x(n, lo) + 0.25 * vertex(u0, u[lo], u[lo+1], u3), code_case);
-    endfunction
+      // Case decisions on integers, exactly, through the shared table
+      r.code_case = decide(u, n, eps, -1, -1, -1, 0.0, m, right);
+      begin
+        longint tau;
+        if (r.code_case == 0) tau = 0;
+        else if (r.code_case == 1 || r.code_case == 10) begin
+          longint a = (r.code_case == 1) ? r.env[n] : r.env[8-n];
+          longint b = (r.code_case == 1) ? r.env[n+1] : r.env[7-n];
+          longint diff = a > b ? a - b : b - a;
+          longint q = (diff << 16) / peak;
+          tau = (r.code_case == 1) ? longint'(n) * q : -longint'(n) * q;
+        end else begin
+          int k;
+          real v[4];
+          longint vi[4];
+          longint den;
+          longint diff;
+          longint f;
+          nodes(u, n, m, right, k, v);
+          foreach (vi[i]) vi[i] = longint'(v[i]);
+          den  = vi[1] + vi[2] - vi[0] - vi[3];
+          diff = vi[2] - vi[1];
+          if (den <= 0) f = 8192;
+          else begin
+            f = ((diff < 0 ? -diff : diff) << 15) / den;
+            if (f > 8192) f = 8192;
+          end
+          if (diff < 0) f = -f;
+          else if (diff == 0) f = 0;
+          tau = longint'(2 * k - 7) * 8192 + f;
+        end
+        r.code_err = int'((tau + 8) >>> 4);
+      end
 
-    static function real abs(real x);
-      return x < 0.0 ? -x : x;
+      r.phase_err = cordic(sum_i[4], sum_q[4], pilot).angle;
+      if (prev_ok) begin
+        longint pi;
+        longint pq;
+        longint ci;
+        longint cq;
+        normalize(prev_i, prev_q, pi, pq);
+        normalize(sum_i[4], sum_q[4], ci, cq);
+        r.freq_err = cordic(pi * ci + pq * cq, pi * cq - pq * ci, pilot).angle;
+      end else begin
+        r.freq_err = 0;
+      end
+      return r;
     endfunction
 
     // Carrier phase of a prompt in cycles: four-quadrant for pilots, two-quadrant otherwise
@@ -258,58 +412,97 @@ package sx_ref_trk_pkg;
       real cross_product = prev_i * q - prev_q * i;
       real dot_product = prev_i * i + prev_q * q;
       if (pilot) return $atan2(cross_product, dot_product) / (2.0 * TrkPi);
-      if (dot_product == 0.0)
-        return (cross_product == 0.0) ? 0.0 : ((cross_product > 0.0) ? 0.25 : -0.25);
+      if (dot_product == 0.0) return (cross_product == 0.0) ? 0.0 : 0.25;
       return $atan(cross_product / dot_product) / (2.0 * TrkPi);
     endfunction
   endclass
 
-  // Coherent interval bookkeeping of one channel
-  class sx_ref_coh;
-    bit have_gen;
-    gen_t gen;
-    bit open;
-    int count;
-    bit invalid;
-    int taps_n;
-    longint first_epoch;
-    real sum_i[NumCorr];
-    real sum_q[NumCorr];
-    bit have_prev;
-    real prev_i;
-    real prev_q;
+  // One finished coherent interval as the intake rules make it
+  class sx_ref_interval;
+    int     chan;
+    bit     client;
+    gen_t   gen;
+    longint epoch;
+    bit     invalid;
+    bit     saturated;
+    bit     first;
+    int     taps_n;
+    longint sum_i     [NumCorr];
+    longint sum_q     [NumCorr];
+    dump_t  last;
+    bit     prev_ok;
+    longint prev_i;
+    longint prev_q;
+  endclass
 
-    // Adds a dump; returns 1 when it closes an interval
-    function bit add(dump_t d);
-      int k = int'(d.trk.coh_k) == 0 ? 1 : int'(d.trk.coh_k);
-      longint epoch = longint'(d.epoch);
-      if (!have_gen || d.gen != gen) begin
-        have_gen = 1'b1;
-        gen = d.gen;
-        open = 1'b0;
-        have_prev = 1'b0;
-      end
-      if (!open) begin
-        if (int'(epoch % longint'(k)) != int'(d.trk.coh_offset)) return 1'b0;
-        open = 1'b1;
-        count = 0;
-        invalid = 1'b0;
-        taps_n = int'(d.taps_n);
-        first_epoch = epoch;
-        foreach (sum_i[j]) begin
-          sum_i[j] = 0.0;
-          sum_q[j] = 0.0;
-        end
-      end
-      foreach (sum_i[j]) begin
-        sum_i[j] += real'($signed(d.corr[j].i));
-        sum_q[j] += real'($signed(d.corr[j].q));
-      end
-      invalid |= d.invalid || int'(d.taps_n) != taps_n;
-      count++;
-      if (count < k) return 1'b0;
+  // Intake of one channel: interval boundaries, validity and the previous prompt
+  class sx_ref_intake;
+    bit             open;
+    gen_t           gen;
+    longint         start;
+    int             count;
+    sx_ref_interval building;
+
+    // Previous processed interval of this generation since the enable
+    bit             have_prev;
+    gen_t           prev_gen;
+    bit             prev_valid;
+    longint         prev_epoch;
+    longint         prev_i;
+    longint         prev_q;
+
+    // A falling enable forgets the open interval and the previous prompt
+    function void disabled();
       open = 1'b0;
-      return 1'b1;
+      have_prev = 1'b0;
+    endfunction
+
+    // Adds a dump of an enabled channel; returns the interval it finishes, if any
+    function sx_ref_interval add(dump_t d);
+      int k = (d.trk.coh_k == 0) ? 1 : int'(d.trk.coh_k);
+      longint e = longint'(d.epoch);
+      longint since = (e - start) & 64'hFFFF_FFFF;
+      sx_ref_interval done;
+      if (!(open && d.gen == gen && since < longint'(k))) begin
+        open = 1'b0;
+        if (e % longint'(k) != longint'(d.trk.coh_offset)) return null;
+        open = 1'b1;
+        gen = d.gen;
+        start = e;
+        building = new();
+        building.chan = int'(d.chan);
+        building.gen = d.gen;
+        building.epoch = e;
+        building.taps_n = int'(d.taps_n);
+        foreach (building.sum_i[j]) begin
+          building.sum_i[j] = 0;
+          building.sum_q[j] = 0;
+        end
+        since = 0;
+      end
+      foreach (building.sum_i[j]) begin
+        building.sum_i[j] += longint'($signed(d.corr[j].i));
+        building.sum_q[j] += longint'($signed(d.corr[j].q));
+      end
+      building.invalid |= d.invalid || int'(d.taps_n) != building.taps_n;
+      building.saturated |= d.saturated;
+      building.last   = d;
+      building.client = d.client;
+      if (since != longint'(k - 1)) return null;
+      open = 1'b0;
+      done = building;
+      done.first = !(have_prev && prev_gen == done.gen);
+      done.prev_ok = have_prev && prev_gen == done.gen && prev_valid && !done.invalid &&
+          ((done.epoch - prev_epoch) & 64'hFFFF) == longint'(k);
+      done.prev_i = prev_i;
+      done.prev_q = prev_q;
+      have_prev = 1'b1;
+      prev_gen = done.gen;
+      prev_valid = !done.invalid;
+      prev_epoch = done.epoch;
+      prev_i = done.sum_i[4];
+      prev_q = done.sum_q[4];
+      return done;
     endfunction
   endclass
 

@@ -67,10 +67,7 @@ module tb_disc;
     end
   end
 
-  // Noiseless taps of one shape with the peak at offset chips, rotated by the carrier phase
-  function automatic tb_disc_dump shaped(int chan, sx_trk_shape_e shape, int n, real offset,
-                                         real amplitude, real carrier, int eps, bit pilot);
-    tb_disc_dump item = new();
+  function automatic dump_t base_dump(int chan, int n, int k, int offset, int eps, bit pilot);
     dump_t d = '0;
     d.chan = chan_t'(chan);
     d.client = 1'(chan >= 64);
@@ -78,29 +75,37 @@ module tb_disc;
     d.epoch = EpochW'(epoch_next[chan]);
     epoch_next[chan]++;
     d.taps_n = TapsW'(n);
-    d.trk.boc = shape != ShapeBpsk;
+    d.trk.boc = 1'b1;
     d.trk.pilot = pilot;
     d.trk.dump_len_m1 = ChipW'(1022);
-    d.trk.coh_k = 5'd1;
-    d.trk.coh_offset = 5'd0;
+    d.trk.coh_k = 5'(k);
+    d.trk.coh_offset = 5'(offset);
     d.trk.loop.eps = 6'(eps);
     d.trk.loop.closed = 1'b1;
     d.trk.loop_bw.pll_bw = 10'd80;
     d.trk.loop_bw.dll_bw = 10'd64;
-    d.carr_freq = CarrFreqW'($urandom());
+    d.carr_freq = CarrFreqW'({$urandom(), $urandom()});
     d.code_rate = CodeRateW'($urandom());
+    return d;
+  endfunction
+
+  // Noiseless taps of one shape with the peak at offset chips, rotated by the carrier phase
+  function automatic tb_disc_dump shaped(int chan, sx_trk_shape_e shape, int n, real offset,
+                                         real amplitude, real carrier, int eps, bit pilot,
+                                         int k = 1, int coh_offset = 0);
+    tb_disc_dump item = new();
+    item.d = base_dump(chan, n, k, coh_offset, eps, pilot);
+    item.d.trk.boc = shape != ShapeBpsk;
     for (int j = 4 - n; j <= 4 + n; j++) begin
       real r = sx_ref_shape::value(shape, real'(j - 4) / 4.0 - offset);
-      d.corr[j].i = AccW'(longint'($floor(amplitude * r * $cos(2.0 * TrkPi * carrier) + 0.5)));
-      d.corr[j].q = AccW'(longint'($floor(amplitude * r * $sin(2.0 * TrkPi * carrier) + 0.5)));
+      item.d.corr[j].i = AccW'(longint'($floor(amplitude * r * $cos(2.0 * TrkPi * carrier) + 0.5)));
+      item.d.corr[j].q = AccW'(longint'($floor(amplitude * r * $sin(2.0 * TrkPi * carrier) + 0.5)));
     end
-    d.corr[DataArm] = d.corr[4];
-    item.d = d;
+    item.d.corr[DataArm].i = AccW'(longint'($floor(amplitude * $cos(2.0 * TrkPi * carrier) + 0.5)));
+    item.d.corr[DataArm].q = AccW'(longint'($floor(amplitude * $sin(2.0 * TrkPi * carrier) + 0.5)));
     item.shape = shape;
     item.offset = offset;
-    item.amplitude = amplitude;
-    item.carrier = carrier;
-    item.sweep = 1'b1;
+    item.sweep = (k == 1);
     return item;
   endfunction
 
@@ -112,7 +117,7 @@ module tb_disc;
     return real'($urandom_range(0, 99999)) / 100000.0;
   endfunction
 
-  // Sweep of every shape and N across the array and a quarter chip beyond
+  // Every shape and N across the array and a quarter chip beyond, 0.005 chip apart
   task automatic plan_sweep();
     int chan = 0;
     int eps_set  [4] = '{2, 4, 6, 8};
@@ -139,14 +144,87 @@ module tb_disc;
     end
   endtask
 
-  // Sends the queue at visit pace, keeping the update queue from filling
+  // Taps with Q = 0 and a peak on the right edge pair, the ε tap at a chosen value
+  function automatic tb_disc_dump edge_dump(int chan, int n, int eps, longint peak_i,
+                                            longint test_i);
+    tb_disc_dump item = new();
+    item.d = base_dump(chan, n, 1, 0, eps, 1'b1);
+    for (int j = 4 - n; j <= 4 + n; j++) item.d.corr[j].i = AccW'(peak_i / 8);
+    item.d.corr[4+n-1].i = AccW'(peak_i);
+    item.d.corr[4+n].i = AccW'(peak_i / 2);
+    item.d.corr[4+n-2].i = AccW'(peak_i / 4);
+    item.d.corr[n].i = AccW'(test_i);
+    item.d.corr[n+1].i = AccW'(test_i / 2);
+    item.sweep = 1'b0;
+    return item;
+  endfunction
+
+  // An ε tap whose CORDIC envelope is exactly eps / 64 of the peak's, found
+  // with the specified CORDIC
+  task automatic plan_eps_exact(int chan, int n, int eps, output bit found);
+    longint peak_i = 64'd4_000_000;
+    longint peak_env = sx_ref_disc::cordic(peak_i, 0, 1'b1).magnitude;
+    found = 1'b0;
+    for (int tries = 0; tries < 4000 && !found; tries++) begin
+      longint test_i = (peak_i * eps) / 64 - 2000 + tries;
+      longint test_env = sx_ref_disc::cordic(test_i, 0, 1'b1).magnitude;
+      if (64 * test_env == longint'(eps) * peak_env) begin
+        tb_disc_dump met = edge_dump(chan, n, eps, peak_i, test_i);
+        tb_disc_dump below = edge_dump(chan, n, eps, peak_i, test_i - 1);
+        met.offset   = 1.0;
+        below.offset = -1.0;
+        queue.push_back(met);
+        queue.push_back(below);
+        found = 1'b1;
+      end
+      if (!found && tries == 3999) begin
+        peak_i += 1;
+        peak_env = sx_ref_disc::cordic(peak_i, 0, 1'b1).magnitude;
+      end
+    end
+  endtask
+
+  // Coherent intervals of K dumps with offsets, invalid dumps, a change of N,
+  // a new generation, skipped epochs and a disabled channel
+  task automatic plan_intervals();
+    for (int c = 0; c < 24; c++) begin
+      int  k = 2 + c % 5;
+      int  coh_offset = c % k;
+      int  n = 2 + c % 3;
+      real offset = real'($urandom_range(0, 200)) / 1000.0 - 0.1;
+      real carrier = random_phase();
+      real drift = real'($urandom_range(0, 400)) / 1000.0 - 0.2;
+      int  chan = 100 + c;
+      for (int step = 0; step < 6 * k + 3; step++) begin
+        tb_disc_dump item = shaped(
+            chan, ShapeBoc, n, offset, 2.0e5, carrier, 4, 1'(c % 2), k, coh_offset
+        );
+        carrier += drift / real'(k);
+        case (c % 6)
+          1: if (step == 2 * k + 1) item.d.invalid = 1'b1;
+          2: if (step == 3 * k) item.d.taps_n = TapsW'(n == 4 ? 2 : n + 1);
+          3: if (step >= 3 * k) item.d.gen = gen_t'(chan % 16 + 1);
+          4:
+          if (step == 2 * k) begin
+            epoch_next[chan] += 1;
+            item.d.epoch = EpochW'(longint'(item.d.epoch) + 1);
+          end
+          5: if (step == 2 * k + 1) item.d.saturated = 1'b1;
+          default: ;
+        endcase
+        queue.push_back(item);
+      end
+    end
+  endtask
+
+  // Sends the queue at visit pace, keeping the update queue short
   task automatic drive();
     while (queue.size() > 0) begin
       tb_disc_dump item = queue.pop_front();
       while (board.outstanding() >= MaxOutstanding) @(posedge clk);
       dump <= item.d;
       dump_valid <= 1'b1;
-      board.sent(item);
+      if (enabled[item.d.chan]) board.sent(item);
       @(posedge clk);
       dump_valid <= 1'b0;
       dump <= '0;
@@ -157,11 +235,31 @@ module tb_disc;
   task automatic drain();
     longint start = cycle;
     while (board.outstanding() > 0 && cycle - start < 200_000) @(posedge clk);
+    repeat (2000) @(posedge clk);
     board.check(board.outstanding() == 0, $sformatf(
                 "%0d intervals never came out", board.outstanding()));
   endtask
 
+  // A falling enable in the middle of an interval, and dumps while disabled
+  task automatic disable_midway();
+    int chan = 90;
+    for (int step = 0; step < 12; step++) begin
+      if (step == 5) begin
+        enabled[chan] <= 1'b0;
+        @(posedge clk);
+        board.disabled(chan);
+      end
+      if (step == 8) begin
+        enabled[chan] <= 1'b1;
+        @(posedge clk);
+      end
+      queue.push_back(shaped(chan, ShapeCboc, 3, 0.1, 3.0e5, random_phase(), 4, 1'b1, 3, 0));
+      drive();
+    end
+  endtask
+
   initial begin
+    bit found;
     cycle = 0;
     rst_n = 1'b0;
     dump_valid = 1'b0;
@@ -177,17 +275,46 @@ module tb_disc;
     void'($value$plusargs("part=%s", part));
     void'($urandom(seed));
     board = new();
+    board.check_sign = part == "sign";
     foreach (epoch_next[c]) epoch_next[c] = longint'($urandom_range(0, 1000));
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    if (part == "sweep") plan_sweep();
-    drive();
+    if (part == "sweep" || part == "sign") begin
+      plan_sweep();
+      drive();
+    end else begin
+      // ε met exactly and one LSB below it, on the right and for every N
+      for (int n = 2; n <= 4; n++) begin
+        plan_eps_exact(10 + n, n, 4 + 2 * n, found);
+        board.check(found, $sformatf("no envelope pair meets ε exactly for N=%0d", n));
+      end
+      drive();
+      plan_intervals();
+      drive();
+      disable_midway();
+      // All taps zero
+      queue.push_back(shaped(20, ShapeBoc, 2, 0.0, 0.0, 0.0, 4, 1'b0));
+      drive();
+    end
     drain();
 
     board.check(overruns == 0, $sformatf("%0d overrun pulses at visit pace", overruns));
     board.report();
+    if (part == "corners") begin
+      board.check(board.case_seen[1] >= 3 && board.case_seen[0] >= 1 && board.invalid_seen >= 4,
+                  $sformatf(
+                  "corner cases not reached: case 1 %0d, case 0 %0d, invalid %0d",
+                  board.case_seen[1],
+                  board.case_seen[0],
+                  board.invalid_seen
+                  ));
+    end else begin
+      for (int k = 1; k <= 10; k++) begin
+        board.check(board.case_seen[k] > 0, $sformatf("the sweep never reached case %0d", k));
+      end
+    end
     $display("  %0d checks, %0d errors, %0d cycles", board.checks, board.errors, cycle);
     if (board.errors == 0 && board.outputs > 0) $display("TEST PASSED");
     else $display("ERROR: test failed with %0d errors", board.errors);

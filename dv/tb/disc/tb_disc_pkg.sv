@@ -1,18 +1,22 @@
-// Stimulus and scoreboard of the discriminator testbench
+// Stimulus records and scoreboard of the discriminator testbench
 package tb_disc_pkg;
   import sx_pkg::*;
   import sx_ref_trk_pkg::*;
 
   localparam real ErrLsb = 1.0 / 4096.0;
-  localparam real PhaseLsb = 1.0 / 65536.0;
+  localparam real AngleLsb = 1.0 / 65536.0;
+
+  // Angle bounds against double precision, in 2^-16 cycle. The CORDIC leaves
+  // atan(2^-17) of residual and rounds to half an LSB. The cross and dot
+  // products add up to sqrt(2) / 2^14 rad for each of the two 15-bit mantissas.
+  localparam real PhaseBound = 1.5;
+  localparam real FreqBound = 3.0;
 
   // One dump as the bench sends it, with the truth behind it
   class tb_disc_dump;
     dump_t d;
     sx_trk_shape_e shape;
     real offset;
-    real amplitude;
-    real carrier;
     bit sweep;
   endclass
 
@@ -23,43 +27,32 @@ package tb_disc_pkg;
     int  points;
     int  sign_checked;
     int  sign_wrong;
+    int  sign_zero;
   endclass
 
   class tb_disc_scoreboard;
-    sx_ref_disc disc;
-    sx_ref_coh coh[NumChannels];
-    tb_disc_dump pending[NumChannels][$];
-    tb_disc_dump interval[NumChannels][$];
-    // Expected intervals of each channel in order, as the dumps that make them
-    tb_disc_dump expected[NumChannels][$];
-    bit expected_invalid[NumChannels][$];
-    bit expected_first[NumChannels][$];
-    real expected_sum_i[NumChannels][$][NumCorr];
-    real expected_sum_q[NumChannels][$][NumCorr];
-    int expected_taps[NumChannels][$];
-    longint expected_epoch_first[NumChannels][$];
-    longint expected_epoch_last[NumChannels][$];
+    sx_ref_intake intake[NumChannels];
+    sx_ref_interval expected[NumChannels][$];
+    tb_disc_dump truth[NumChannels][$];
+    tb_disc_dump building[NumChannels];
 
-    bit have_prev[NumChannels];
-    real prev_i[NumChannels];
-    real prev_q[NumChannels];
-    bit fresh_gen[NumChannels];
-
+    bit check_sign;
     tb_disc_stat stats[string];
+    string stat_keys[$];
     int errors;
     int checks;
     int outputs;
     int case_seen[11];
+    int first_seen;
+    int freq_valid_seen;
+    int invalid_seen;
     real worst_phase;
     real worst_freq;
     int freq_checked;
     int phase_checked;
-    int epoch_first_seen;
-    int epoch_last_seen;
 
     function new();
-      disc = new();
-      foreach (coh[c]) coh[c] = new();
+      foreach (intake[c]) intake[c] = new();
     endfunction
 
     function void fail(string message);
@@ -72,38 +65,17 @@ package tb_disc_pkg;
       if (!ok) fail(message);
     endfunction
 
-    // A dump as it enters the discriminator
+    function void disabled(int chan);
+      intake[chan].disabled();
+    endfunction
+
+    // A dump as it enters the discriminator of an enabled channel
     function void sent(tb_disc_dump item);
       int c = int'(item.d.chan);
-      bit restart = !coh[c].have_gen || coh[c].gen != item.d.gen;
-      if (restart) begin
-        fresh_gen[c] = 1'b1;
-        have_prev[c] = 1'b0;
-        interval[c].delete();
-      end
-      if (!coh[c].open) interval[c].delete();
-      if (coh[c].add(item.d)) begin
-        interval[c].push_back(item);
-        expected[c].push_back(interval[c][interval[c].size()-1]);
-        expected_invalid[c].push_back(coh[c].invalid);
-        expected_first[c].push_back(fresh_gen[c]);
-        expected_taps[c].push_back(coh[c].taps_n);
-        expected_epoch_first[c].push_back(coh[c].first_epoch);
-        expected_epoch_last[c].push_back(longint'(item.d.epoch));
-        begin
-          real si[NumCorr];
-          real sq[NumCorr];
-          foreach (si[j]) begin
-            si[j] = coh[c].sum_i[j];
-            sq[j] = coh[c].sum_q[j];
-          end
-          expected_sum_i[c].push_back(si);
-          expected_sum_q[c].push_back(sq);
-        end
-        fresh_gen[c] = 1'b0;
-        interval[c].delete();
-      end else if (coh[c].open) begin
-        interval[c].push_back(item);
+      sx_ref_interval done = intake[c].add(item.d);
+      if (done != null) begin
+        expected[c].push_back(done);
+        truth[c].push_back(item);
       end
     endfunction
 
@@ -115,215 +87,228 @@ package tb_disc_pkg;
 
     function tb_disc_stat stat(sx_trk_shape_e shape, int n);
       string key = $sformatf("%s N=%0d", sx_ref_shape::name(shape), n);
-      if (!stats.exists(key)) stats[key] = new();
+      if (!stats.exists(key)) begin
+        stats[key] = new();
+        stat_keys.push_back(key);
+      end
       return stats[key];
     endfunction
 
     // One finished interval from the discriminator
     function void received(disc_out_t out);
       int c = int'(out.chan);
-      tb_disc_dump last;
-      real si[NumCorr];
-      real sq[NumCorr];
-      real u[10];
+      sx_ref_interval want;
+      tb_disc_dump item;
+      sx_ref_disc_fixed_t fx;
+      string where;
       int n;
-      sx_ref_code_est est;
-      int model_case;
-      real model_chips;
-      real got_chips;
-      real tol;
       outputs++;
       if (expected[c].size() == 0) begin
-        fail($sformatf("channel %0d: interval out with none expected", c));
+        fail($sformatf("channel %0d: result with no interval expected (epoch %0d)", c, out.epoch));
         return;
       end
-      last = expected[c].pop_front();
-      si = expected_sum_i[c].pop_front();
-      sq = expected_sum_q[c].pop_front();
-      n = expected_taps[c].pop_front();
+      want = expected[c].pop_front();
+      item = truth[c].pop_front();
+      n = want.taps_n;
+      where = $sformatf("channel %0d epoch %0d", c, want.epoch);
+      if (item.sweep) begin
+        where = $sformatf("%s %s N=%0d offset %0.3f", where, sx_ref_shape::name(item.shape), n,
+                          item.offset);
+      end
 
-      // Fields carried through
-      check(out.gen == last.d.gen && out.client == last.d.client, $sformatf(
-            "channel %0d: gen %0d client %0d, expected %0d %0d",
-            c,
+      // Bookkeeping of the interval
+      check(out.gen == want.gen && out.client == want.client && longint'(out.epoch) == want.epoch,
+            $sformatf(
+            "%s: gen %0d client %0d epoch %0d, expected %0d %0d %0d",
+            where,
             out.gen,
             out.client,
-            last.d.gen,
-            last.d.client
+            out.epoch,
+            want.gen,
+            want.client,
+            want.epoch
             ));
       check(
-          out.trk == last.d.trk && out.carr_freq == last.d.carr_freq &&
-            out.code_rate == last.d.code_rate,
-          $sformatf("channel %0d: tracking settings or NCO words differ from the last dump", c));
-      check(int'(out.taps_n) == n, $sformatf("channel %0d: N %0d, expected %0d", c, out.taps_n, n));
-      begin
-        longint first_epoch = expected_epoch_first[c].pop_front();
-        longint last_epoch = expected_epoch_last[c].pop_front();
-        if (longint'(out.epoch) == first_epoch) epoch_first_seen++;
-        if (longint'(out.epoch) == last_epoch) epoch_last_seen++;
-        check(longint'(out.epoch) == first_epoch || longint'(out.epoch) == last_epoch, $sformatf(
-              "channel %0d: epoch %0d, interval spans %0d to %0d",
-              c,
-              out.epoch,
-              first_epoch,
-              last_epoch
-              ));
-      end
-      check(out.invalid == expected_invalid[c].pop_front(), $sformatf(
-            "channel %0d epoch %0d: invalid %0d unexpected", c, out.epoch, out.invalid));
-      begin
-        bit want_first = expected_first[c].pop_front();
-        check(out.first == want_first, $sformatf(
-              "channel %0d epoch %0d: first %0d, expected %0d", c, out.epoch, out.first, want_first
-              ));
-      end
-
-      // Coherent sums of the prompt and the data arm are exact
+          out.trk == want.last.trk && out.carr_freq == want.last.carr_freq &&
+                out.code_rate == want.last.code_rate,
+          $sformatf("%s: tracking settings or NCO words differ from the last dump", where));
       check(
-          real'(out.prompt_i) == si[4] && real'(out.prompt_q) == sq[4] &&
-            real'(out.data_i) == si[DataArm] && real'(out.data_q) == sq[DataArm],
+          int'(out.taps_n) == n && out.invalid == want.invalid &&
+                out.saturated == want.saturated && out.first == want.first,
           $sformatf(
-          "channel %0d: prompt (%0d,%0d) data (%0d,%0d), expected (%0.0f,%0.0f) (%0.0f,%0.0f)",
-          c,
+          "%s: N %0d invalid %0d saturated %0d first %0d, expected %0d %0d %0d %0d",
+          where,
+          out.taps_n,
+          out.invalid,
+          out.saturated,
+          out.first,
+          n,
+          want.invalid,
+          want.saturated,
+          want.first
+          ));
+      check(
+          longint'(out.prompt_i) == want.sum_i[4] && longint'(out.prompt_q) == want.sum_q[4] &&
+                longint'(out.data_i) == want.sum_i[DataArm] &&
+                longint'(out.data_q) == want.sum_q[DataArm],
+          $sformatf(
+          "%s: prompt (%0d,%0d) data (%0d,%0d), expected (%0d,%0d) (%0d,%0d)",
+          where,
           out.prompt_i,
           out.prompt_q,
           out.data_i,
           out.data_q,
-          si[4],
-          sq[4],
-          si[DataArm],
-          sq[DataArm]
+          want.sum_i[4],
+          want.sum_q[4],
+          want.sum_i[DataArm],
+          want.sum_q[DataArm]
           ));
+      if (out.first) first_seen++;
+      if (out.freq_valid) freq_valid_seen++;
+      if (out.invalid) invalid_seen++;
 
-      // Code discriminator against the double-precision method
-      foreach (u[p]) u[p] = 0.0;
-      for (int p = 1; p <= 2 * n + 1; p++) begin
-        int j = 4 - n + p - 1;
-        u[p] = sx_ref_disc::envelope(si[j], sq[j]);
-      end
-      tol = 0.0;
-      for (int p = 1; p <= 2 * n + 1; p++) if (u[p] > tol) tol = u[p];
-      check(sx_ref_disc::abs(real'(out.peak_env) - tol) <= tol / 4096.0 + 4.0, $sformatf(
-            "channel %0d: peak envelope %0d, model %0.1f", c, out.peak_env, tol));
-      tol = tol / 4096.0 + 8.0;
-      est = disc.code(u, n, int'(last.d.trk.loop.eps), tol);
-      got_chips = real'(out.code_err) * ErrLsb;
-      model_chips = est.nearest(got_chips, model_case);
-      check(est.has_case(int'(out.code_case)), $sformatf(
-            "channel %0d %s N=%0d offset %0.3f: case %0d, model %0d",
-            c,
-            sx_ref_shape::name(
-                last.shape
-            ),
-            n,
-            last.offset,
+      // Bit-exact results from the fixed-point definition
+      fx = sx_ref_disc::fixed(
+          want.sum_i,
+          want.sum_q,
+          n,
+          int'(want.last.trk.loop.eps),
+          want.last.trk.pilot,
+          want.prev_ok,
+          want.prev_i,
+          want.prev_q
+      );
+      check(out.code_case == 4'(fx.code_case) && int'(out.code_err) == fx.code_err, $sformatf(
+            "%s: case %0d code %0d, expected case %0d code %0d",
+            where,
             out.code_case,
-            est.cases[0]
+            out.code_err,
+            fx.code_case,
+            fx.code_err
+            ));
+      check(longint'(out.peak_env) == fx.peak_env, $sformatf(
+            "%s: peak envelope %0d, expected %0d", where, out.peak_env, fx.peak_env));
+      check(int'(out.phase_err) == fx.phase_err, $sformatf(
+            "%s: phase %0d, expected %0d", where, out.phase_err, fx.phase_err));
+      check(out.freq_valid == want.prev_ok && int'(out.freq_err) == fx.freq_err, $sformatf(
+            "%s: freq_valid %0d freq %0d, expected %0d %0d",
+            where,
+            out.freq_valid,
+            out.freq_err,
+            want.prev_ok,
+            fx.freq_err
             ));
       if (out.code_case <= 10) case_seen[out.code_case]++;
-      if (last.sweep) begin
-        tb_disc_stat s = stat(last.shape, n);
-        real err = sx_ref_disc::abs(got_chips - model_chips);
-        s.points++;
-        if (err > s.worst_all) s.worst_all = err;
-        if (sx_ref_disc::abs(last.offset) <= real'(n) / 4.0 + 1e-9) begin
-          if (err > s.worst_linear) s.worst_linear = err;
-        end
-        check(err <= 0.002, $sformatf(
-              "channel %0d %s N=%0d offset %0.3f: code %0.4f chip (case %0d), model %0.4f (case %0d)",
-              c,
-              sx_ref_shape::name(
-                  last.shape
-              ),
-              n,
-              last.offset,
-              got_chips,
-              out.code_case,
-              model_chips,
-              model_case
-              ));
-        if (sx_ref_disc::abs(
-                last.offset
-            ) <= real'(n + 1) / 4.0 + 1e-9 && sx_ref_disc::abs(
-                last.offset
-            ) > 1e-9) begin
-          bit right_sign = (last.offset > 0.0) ? out.code_err > 0 : out.code_err < 0;
-          s.sign_checked++;
-          if (!right_sign) s.sign_wrong++;
-          check(right_sign, $sformatf(
-                "channel %0d %s N=%0d offset %0.3f: code error %0.4f chip has the wrong sign",
-                c,
-                sx_ref_shape::name(
-                    last.shape
-                ),
-                n,
-                last.offset,
-                got_chips
-                ));
-        end
+
+      // Double precision on exact envelopes
+      compare_code(out, want, item, where);
+      compare_carrier(out, want, where);
+    endfunction
+
+    protected function void compare_code(disc_out_t out, sx_ref_interval want, tb_disc_dump item,
+                                         string where);
+      real u[NumTaps];
+      real peak = 0.0;
+      real tol;
+      real got = real'(out.code_err) * ErrLsb;
+      real model;
+      real err;
+      int model_case;
+      int n = want.taps_n;
+      sx_ref_code_est est;
+      tb_disc_stat s;
+      if (!item.sweep) return;
+      foreach (u[j]) u[j] = 0.0;
+      for (int j = 4 - n; j <= 4 + n; j++) begin
+        u[j] = sx_ref_disc::envelope(real'(want.sum_i[j]), real'(want.sum_q[j]));
+        if (u[j] > peak) peak = u[j];
       end
 
-      // Carrier phase, four-quadrant for pilots
-      if (sx_ref_disc::envelope(si[4], sq[4]) >= 4096.0) begin
-        real want = sx_ref_disc::phase(si[4], sq[4], last.d.trk.pilot);
-        real got = real'(out.phase_err) * PhaseLsb;
-        real err = got - want;
-        err = err - $floor(err + 0.5);
-        err = sx_ref_disc::abs(err);
+      // A comparison within the CORDIC's envelope error may go either way
+      tol = peak * 18.0 / 16.0 / 65536.0 + 4.0;
+      est = sx_ref_disc::code(u, n, int'(want.last.trk.loop.eps), tol);
+      model = est.nearest(got, model_case);
+      err = sx_ref_disc::abs(got - model);
+      s = stat(item.shape, n);
+      s.points++;
+      if (err > s.worst_all) s.worst_all = err;
+      if (sx_ref_disc::abs(item.offset) <= real'(n) / 4.0 + 1e-9) begin
+        if (err > s.worst_linear) s.worst_linear = err;
+      end
+      check(err <= 0.002, $sformatf(
+            "%s: code %0.4f chip (case %0d), double-precision model %0.4f (case %0d)",
+            where,
+            got,
+            out.code_case,
+            model,
+            model_case
+            ));
+
+      // Sign over the pull-in range
+      if (sx_ref_disc::abs(
+              item.offset
+          ) < real'(n + 1) / 4.0 - 1e-9 && sx_ref_disc::abs(
+              item.offset
+          ) > 1e-9) begin
+        bit right_sign = (item.offset > 0.0) ? out.code_err > 0 : out.code_err < 0;
+        s.sign_checked++;
+        if (!right_sign) s.sign_wrong++;
+        if (out.code_err == 0) s.sign_zero++;
+        if (check_sign) begin
+          check(right_sign, $sformatf(
+                "%s: code error %0.4f chip does not have the sign of the offset", where, got));
+        end
+      end
+    endfunction
+
+    protected function void compare_carrier(disc_out_t out, sx_ref_interval want, string where);
+      real err;
+      bit  pilot = want.last.trk.pilot;
+      if (sx_ref_disc::envelope(real'(want.sum_i[4]), real'(want.sum_q[4])) >= 1024.0) begin
+        err = real'(out.phase_err) * AngleLsb -
+            sx_ref_disc::phase(real'(want.sum_i[4]), real'(want.sum_q[4]), pilot);
+        err = sx_ref_disc::abs(err - $floor(err + 0.5)) / AngleLsb;
+        if (!pilot && err > 16384.0) err = 32768.0 - err;
         if (err > worst_phase) worst_phase = err;
         phase_checked++;
-        check(err <= 8.0 * PhaseLsb, $sformatf(
-              "channel %0d: phase %0.5f cycle, model %0.5f (pilot %0d)",
-              c,
-              got,
-              want,
-              last.d.trk.pilot
-              ));
+        check(err <= PhaseBound, $sformatf(
+              "%s: phase %0d is %0.2f LSB from double precision", where, out.phase_err, err));
       end
-
-      // Cross-dot frequency against the previous interval of this generation
-      check(out.freq_valid == have_prev[c], $sformatf(
-            "channel %0d epoch %0d: freq_valid %0d, expected %0d",
-            c,
-            out.epoch,
-            out.freq_valid,
-            have_prev[c]
-            ));
-      if (have_prev[c] && out.freq_valid && sx_ref_disc::envelope(
-              prev_i[c], prev_q[c]
-          ) >= 4096.0 && sx_ref_disc::envelope(
-              si[4], sq[4]
-          ) >= 4096.0) begin
-        real want = sx_ref_disc::freq(prev_i[c], prev_q[c], si[4], sq[4], last.d.trk.pilot);
-        real got = real'(out.freq_err) * PhaseLsb;
-        real err = got - want;
-        err = err - $floor(err + 0.5);
-        err = sx_ref_disc::abs(err);
+      if (want.prev_ok && sx_ref_disc::envelope(
+              real'(want.prev_i), real'(want.prev_q)
+          ) >= 1024.0 && sx_ref_disc::envelope(
+              real'(want.sum_i[4]), real'(want.sum_q[4])
+          ) >= 1024.0) begin
+        err = real'(out.freq_err) * AngleLsb - sx_ref_disc::freq(
+            real'(want.prev_i),
+            real'(want.prev_q),
+            real'(want.sum_i[4]),
+            real'(want.sum_q[4]),
+            pilot
+        );
+        err = sx_ref_disc::abs(err - $floor(err + 0.5)) / AngleLsb;
+        if (!pilot && err > 16384.0) err = 32768.0 - err;
         if (err > worst_freq) worst_freq = err;
         freq_checked++;
-        check(err <= 8.0 * PhaseLsb, $sformatf(
-              "channel %0d: frequency %0.5f cycle per interval, model %0.5f", c, got, want));
+        check(err <= FreqBound, $sformatf(
+              "%s: frequency %0d is %0.2f LSB from double precision", where, out.freq_err, err));
       end
-      have_prev[c] = 1'b1;
-      prev_i[c] = si[4];
-      prev_q[c] = sq[4];
     endfunction
 
     function void report();
-      string keys[$];
-      foreach (stats[k]) keys.push_back(k);
-      foreach (keys[k]) begin
-        tb_disc_stat s = stats[keys[k]];
-        $display(
-            "  %-22s worst |RTL - model| %0.5f chip within +-N/4, %0.5f overall, %0d points, sign wrong at %0d of %0d",
-            keys[k], s.worst_linear, s.worst_all, s.points, s.sign_wrong, s.sign_checked);
+      foreach (stat_keys[k]) begin
+        tb_disc_stat s = stats[stat_keys[k]];
+        $display("  %-20s worst |code - model| %0.5f chip within +-N/4, %0.5f over %0d points",
+                 stat_keys[k], s.worst_linear, s.worst_all, s.points);
+        $display("  %-20s sign wrong at %0d of %0d offsets within +-(N+1)/4, %0d of them zero", "",
+                 s.sign_wrong, s.sign_checked, s.sign_zero);
       end
-      $display("  carrier phase worst %0.6f cycle over %0d, frequency worst %0.6f cycle over %0d",
-               worst_phase, phase_checked, worst_freq, freq_checked);
-      $display(
-          "  intervals %0d, epoch field equal to the first dump %0d times, to the last %0d times",
-          outputs, epoch_first_seen, epoch_last_seen);
-      for (int k = 1; k <= 10; k++) $display("  case %0d seen %0d times", k, case_seen[k]);
+      $display("  phase worst %0.2f LSB over %0d, frequency worst %0.2f LSB over %0d", worst_phase,
+               phase_checked, worst_freq, freq_checked);
+      $display("  %0d results: %0d first, %0d with frequency, %0d invalid", outputs, first_seen,
+               freq_valid_seen, invalid_seen);
+      for (int k = 0; k <= 10; k++)
+      if (case_seen[k] > 0) $display("  case %0d: %0d", k, case_seen[k]);
     endfunction
   endclass
 

@@ -162,24 +162,58 @@ module tb_disc;
   // An ε tap whose CORDIC envelope is exactly eps / 64 of the peak's, found
   // with the specified CORDIC
   task automatic plan_eps_exact(int chan, int n, int eps, output bit found);
-    longint peak_i = 64'd4_000_000;
-    longint peak_env = sx_ref_disc::cordic(peak_i, 0, 1'b1).magnitude;
     found = 1'b0;
-    for (int tries = 0; tries < 4000 && !found; tries++) begin
-      longint test_i = (peak_i * eps) / 64 - 2000 + tries;
-      longint test_env = sx_ref_disc::cordic(test_i, 0, 1'b1).magnitude;
-      if (64 * test_env == longint'(eps) * peak_env) begin
-        tb_disc_dump met = edge_dump(chan, n, eps, peak_i, test_i);
-        tb_disc_dump below = edge_dump(chan, n, eps, peak_i, test_i - 1);
-        met.offset   = 1.0;
-        below.offset = -1.0;
-        queue.push_back(met);
-        queue.push_back(below);
-        found = 1'b1;
+    for (longint peak_i = 4_000_000; peak_i < 4_000_400 && !found; peak_i++) begin
+      longint peak_env = sx_ref_disc::cordic(peak_i, 0, 1'b1).magnitude;
+      longint target = longint'(eps) * peak_env;
+      longint guess;
+      if (target % 64 != 0) continue;
+      guess = longint'(real'(target / 64) / 1.6467602581);
+      for (longint test_i = guess - 8; test_i <= guess + 8 && !found; test_i++) begin
+        if (64 * sx_ref_disc::cordic(test_i, 0, 1'b1).magnitude == target) begin
+          tb_disc_dump met = edge_dump(chan, n, eps, peak_i, test_i);
+          tb_disc_dump below = edge_dump(chan, n, eps, peak_i, test_i - 1);
+          met.allowed_cases   = 'b11100;
+          below.allowed_cases = 'b10;
+          queue.push_back(met);
+          queue.push_back(below);
+          found = 1'b1;
+        end
       end
-      if (!found && tries == 3999) begin
-        peak_i += 1;
-        peak_env = sx_ref_disc::cordic(peak_i, 0, 1'b1).magnitude;
+    end
+  endtask
+
+  // Peaks midway between the edge taps and beyond the array, for every shape and N
+  task automatic plan_edges();
+    for (int s = int'(ShapeBoc); s <= int'(ShapeTmboc); s++) begin
+      for (int n = 2; n <= 4; n++) begin
+        for (int side = -1; side <= 1; side += 2) begin
+          tb_disc_dump between = shaped(
+              30 + n,
+              sx_trk_shape_e'(s),
+              n,
+              real'(side) * (real'(n) - 0.5) / 4.0,
+              random_amplitude(),
+              random_phase(),
+              4,
+              1'b1
+          );
+          tb_disc_dump outside = shaped(
+              40 + n,
+              sx_trk_shape_e'(s),
+              n,
+              real'(side) * (real'(n + 1) / 4.0 + 0.1),
+              random_amplitude(),
+              random_phase(),
+              4,
+              1'b1
+          );
+          between.allowed_cases = (side > 0) ? 'b1100 : 'b1100000000;
+          outside.allowed_cases = (side > 0) ? 'b10 : 'b10000000000;
+          outside.want_zero = 1'b1;
+          queue.push_back(between);
+          queue.push_back(outside);
+        end
       end
     end
   endtask
@@ -221,7 +255,12 @@ module tb_disc;
   task automatic drive();
     while (queue.size() > 0) begin
       tb_disc_dump item = queue.pop_front();
-      while (board.outstanding() >= MaxOutstanding) @(posedge clk);
+      // One interval per channel in flight, as at the real pace of one per
+      // coherent interval, because a second one finding the first unread is
+      // dropped by design
+      while (board.outstanding() >= MaxOutstanding || board.expected[item.d.chan].size() > 0) begin
+        @(posedge clk);
+      end
       dump <= item.d;
       dump_valid <= 1'b1;
       if (enabled[item.d.chan]) board.sent(item);
@@ -290,6 +329,8 @@ module tb_disc;
         plan_eps_exact(10 + n, n, 4 + 2 * n, found);
         board.check(found, $sformatf("no envelope pair meets ε exactly for N=%0d", n));
       end
+      drive();
+      plan_edges();
       drive();
       plan_intervals();
       drive();

@@ -18,6 +18,9 @@ package tb_disc_pkg;
     sx_trk_shape_e shape;
     real offset;
     bit sweep;
+    // Directed corner: the cases allowed (bit per case) and a zero estimate
+    int allowed_cases;
+    bit want_zero;
   endclass
 
   // Error statistics of one shape and N
@@ -50,6 +53,7 @@ package tb_disc_pkg;
     real worst_freq;
     int freq_checked;
     int phase_checked;
+    int corners_checked;
 
     function new();
       foreach (intake[c]) intake[c] = new();
@@ -199,6 +203,18 @@ package tb_disc_pkg;
             fx.freq_err
             ));
       if (out.code_case <= 10) case_seen[out.code_case]++;
+      if (item.allowed_cases != 0) begin
+        corners_checked++;
+        check(item.allowed_cases[out.code_case] && (!item.want_zero || out.code_err == 0),
+              $sformatf(
+              "%s: case %0d code %0d, allowed cases 0x%03h%s",
+              where,
+              out.code_case,
+              out.code_err,
+              item.allowed_cases,
+              item.want_zero ? " with zero" : ""
+              ));
+      end
 
       // Double precision on exact envelopes
       compare_code(out, want, item, where);

@@ -75,6 +75,26 @@ package sx_ref_trk_pkg;
       endcase
     endfunction
 
+    // Correlation of the shape's signal with a BOC(1,1) replica (BPSK with a
+    // BPSK one), the shape that a tracking channel sees
+    static function real replica(sx_trk_shape_e shape, real tau);
+      case (shape)
+        ShapeBpsk: return pulse_corr(0, 0, tau);
+        ShapeBoc: return pulse_corr(1, 1, tau);
+        ShapeCboc:
+        return $sqrt(
+            10.0 / 11.0
+        ) * pulse_corr(
+            1, 1, tau
+        ) + $sqrt(
+            1.0 / 11.0
+        ) * pulse_corr(
+            6, 1, tau
+        );
+        default: return 29.0 / 33.0 * pulse_corr(1, 1, tau) + 4.0 / 33.0 * pulse_corr(6, 1, tau);
+      endcase
+    endfunction
+
     static function string name(sx_trk_shape_e shape);
       case (shape)
         ShapeBpsk: return "BPSK(1)";
@@ -506,54 +526,104 @@ package sx_ref_trk_pkg;
     endfunction
   endclass
 
-  // Carrier and code loop filters of one channel in double precision. The
-  // carrier loop runs in Hz, the code loop in chips per second, and both are
-  // updated once per coherent interval of t seconds.
+  // Carrier and carrier-aided code loop of one channel in double precision.
+  // Frequencies are in Hz, phase and FLL errors in cycles, code errors in chips.
   class sx_ref_loop;
     bit  third;
     bit  fll;
-    real pll_bw;
-    real fll_bw;
-    real dll_bw;
+    bit  closed;
     real t;
+    real c_op;
+    real c_vp;
+    real c_ap;
+    real c_vf;
+    real c_af;
+    real dll_bw;
 
+    real v;
+    real a;
     real freq;
-    real rate;
     real code_rate;
-    real nominal_code_rate;
 
-    function void configure(loop_bw_t bw, loop_word_t word, real interval_s);
-      pll_bw = real'(bw.pll_bw) / 8.0;
-      fll_bw = real'(bw.fll_bw) / 8.0;
-      dll_bw = real'(bw.dll_bw) / 64.0;
-      third = word.third;
-      fll = word.fll;
-      t = interval_s;
-    endfunction
+    // Lock detector and loss-of-lock count
+    real lock_i;
+    real lock_q;
+    bit  locked;
+    int  out_of_lock;
+    int  lol_limit;
+    bit  seeded;
 
-    // One update from the phase and frequency errors in cycles and the code
-    // error in chips
-    function void update(real phase_err, real freq_err, bit freq_valid, real code_err);
-      real w0;
-      real fll_w0 = fll_bw / 0.25;
-      real f_err_hz = freq_valid ? freq_err / t : 0.0;
+    function void configure(trk_cfg_t trk);
+      real w;
+      real wf;
+      real bp = real'(trk.loop_bw.pll_bw) / 8.0;
+      real bf = real'(trk.loop_bw.fll_bw) / 8.0;
+      third = trk.loop.third;
+      fll = trk.loop.fll;
+      closed = trk.loop.closed;
+      lol_limit = int'(trk.loop.lol_limit);
+      dll_bw = real'(trk.loop_bw.dll_bw) / 64.0;
+      t = real'(trk.coh_k == 0 ? 1 : trk.coh_k) * real'(int'(trk.dump_len_m1) + 1) / 1.023e6;
       if (third) begin
-        w0 = pll_bw / 0.7845;
-        rate += t * (w0 * w0 * w0 * phase_err + (fll ? fll_w0 * fll_w0 * f_err_hz : 0.0));
-        freq += t * (rate + 1.1 * w0 * w0 * phase_err) + 2.4 * w0 * phase_err;
+        w = bp / 0.7845;
+        wf = bf / 0.53;
+        c_op = 2.4 * w;
+        c_vp = 1.1 * t * w * w;
+        c_ap = t * t * w * w * w;
+        c_vf = 1.414 * wf;
+        c_af = t * wf * wf;
       end else begin
-        w0 = pll_bw / 0.53;
-        freq += t * (w0 * w0 * phase_err + (fll ? fll_w0 * f_err_hz : 0.0));
+        w = bp / 0.53;
+        wf = 4.0 * bf;
+        c_op = 1.414 * w;
+        c_vp = t * w * w;
+        c_ap = 0.0;
+        c_vf = wf;
+        c_af = 0.0;
       end
-      code_rate = nominal_code_rate * (1.0 + freq / 1575.42e6) + 4.0 * dll_bw * code_err;
     endfunction
 
-    // Steady-state phase error of a loop under a constant Doppler rate in
-    // Hz/s, in cycles: zero for a third-order loop, rate / w0^2 otherwise
-    function real ramp_error(real doppler_rate);
-      real w0 = pll_bw / 0.53;
+    // Seed from the engine's running frequency in Hz and the first prompt
+    function void seed(real engine_hz, real prompt_i, real prompt_q);
+      v = engine_hz;
+      a = 0.0;
+      lock_i = prompt_i < 0.0 ? -prompt_i : prompt_i;
+      lock_q = prompt_q < 0.0 ? -prompt_q : prompt_q;
+      out_of_lock = 0;
+      seeded = 1'b1;
+    endfunction
+
+    // One valid interval; returns 1 when it raises the loss-of-lock event
+    function bit update(real phase_err, real freq_err, bit freq_valid, real code_err,
+                        real engine_hz, real prompt_i, real prompt_q);
+      real d = (fll && freq_valid) ? freq_err : 0.0;
+      bit  event_now = 1'b0;
+      if (!closed) begin
+        v = engine_hz;
+        a = 0.0;
+      end
+      a = third ? a + c_ap * phase_err + c_af * d : 0.0;
+      v = v + a + c_vp * phase_err + c_vf * d;
+      freq = v + c_op * phase_err;
+      code_rate = 4294967296.0 / 40.0 + (freq / 1540.0 + 4.0 * dll_bw * code_err) *
+          4294967296.0 / 40.92e6;
+      lock_i += ((prompt_i < 0.0 ? -prompt_i : prompt_i) - lock_i) / 16.0;
+      lock_q += ((prompt_q < 0.0 ? -prompt_q : prompt_q) - lock_q) / 16.0;
+      locked = lock_i > 1.5 * lock_q;
+      if (locked) out_of_lock = 0;
+      else begin
+        out_of_lock++;
+        event_now = lol_limit != 0 && out_of_lock == lol_limit;
+      end
+      return event_now;
+    endfunction
+
+    // Settled phase error in cycles under a constant Doppler rate in Hz/s.
+    // A third-order loop follows a ramp with no error; a second-order loop
+    // needs the error that makes c_vp p per interval equal the ramp.
+    function real settled_phase(real doppler_rate);
       if (third) return 0.0;
-      return doppler_rate / (w0 * w0) / (2.0 * TrkPi) * (2.0 * TrkPi);
+      return doppler_rate * t / c_vp;
     endfunction
   endclass
 

@@ -62,6 +62,10 @@ package sx_signal_pkg;
     real carr_phase;
     real cn0;
     real amplitude;
+    // MBOC pilot: 1 CBOC(6,1,1/11) with the plus sign, 2 TMBOC(6,1,4/33)
+    int mboc;
+    // The satellite is gone from this time on, in seconds, when not negative
+    real end_time;
 
     function new();
       boc = 1'b0;
@@ -71,6 +75,8 @@ package sx_signal_pkg;
       carr_phase = 0.0;
       cn0 = 45.0;
       amplitude = 4.0;
+      mboc = 0;
+      end_time = -1.0;
     endfunction
 
     function void random_codes(sx_rng rng, int len, int sec_len = 0, int data_len = 0,
@@ -127,7 +133,14 @@ package sx_signal_pkg;
         if (data.size() > 0 && pick(data, period)) sign = -sign;
         level = sign;
       end
-      if (boc && frac_chip >= 0.5) level = -level;
+      if (boc && mboc == 1) begin
+        real boc6 = (int'($floor(frac_chip * 12.0)) % 2 == 1) ? -1.0 : 1.0;
+        real boc1 = (frac_chip >= 0.5) ? -1.0 : 1.0;
+        level = level * ($sqrt(10.0 / 11.0) * boc1 + $sqrt(1.0 / 11.0) * boc6);
+      end else if (boc && mboc == 2 && (whole % 33) inside {0, 4, 6, 29}) begin
+        if (int'($floor(frac_chip * 12.0)) % 2 == 1) level = -level;
+      end else if (boc && frac_chip >= 0.5) level = -level;
+      if (end_time >= 0.0 && t >= end_time) level = 0.0;
       re = level * $cos(2.0 * Pi * cycles);
       im = level * $sin(2.0 * Pi * cycles);
     endfunction

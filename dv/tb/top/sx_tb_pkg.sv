@@ -2,6 +2,7 @@
 package sx_tb_pkg;
   import sx_pkg::*;
   import sx_ref_pkg::*;
+  import sx_ref_trk_pkg::*;
   import sx_signal_pkg::*;
 
   `include "sx_tb_regs.svh"
@@ -14,4 +15,5 @@ package sx_tb_pkg;
   `include "sx_tb_check.svh"
   `include "sx_tb_env.svh"
   `include "sx_tb_tests.svh"
+  `include "sx_tb_tests_trk.svh"
 endpackage

@@ -1165,6 +1165,6 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
       sx_tb_test_churn test = new(vifs, seed, name);
       return test;
     end
-    default: return null;
+    default: return make_trk_test(name, vifs, seed);
   endcase
 endfunction

@@ -31,6 +31,10 @@ bench             scope
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
                   and the AXI4 manager under backpressure
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
+``disc``          ``sx_disc``; noiseless BOC(1,1), CBOC and TMBOC taps over a
+                  fine offset sweep, bit for bit against the fixed-point
+                  definition and within 0.002 chip of the double-precision
+                  method, and the interval rules
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,
 ``ram``
@@ -69,7 +73,60 @@ full_load              exactly 94 units of full-rate and decimated channels of b
                        clients, latency of every dump against its target
 churn                  bulk decimated disables and full-rate enables by one client
                        while the other tracks at full quota, latency on every dump
+trk_pullin             BOC(1,1), CBOC and TMBOC pilots and a BPSK(1) channel pull
+                       in from code and Doppler errors in closed loop and stay
+                       locked through Doppler-rate ramps, off no side peak
+trk_lol                loss of lock of one client's satellite reaches that client
+                       alone, as an event record and its interrupt
+trk_burst              95 visits per round with every channel dumping every 32
+                       chips, no dump or interval lost
+trk_reenable           disable and re-enable in closed loop, the new generation's
+                       dumps match the model until its own first loop update
 =====================  ==========================================================
+
+Tracking checks
+---------------
+
+The discriminator bench drives ``sx_disc`` with the correlation shapes of
+equations (2) to (4) of the correlator-array paper, sampled at the taps,
+rotated by a random carrier phase and scaled to between 2^16 and 2^22. The
+offsets run from ``-(N+2)/4`` to ``(N+2)/4`` chip in steps of 0.005 chip for
+``N`` = 2, 3 and 4, each on a K = 1 interval. ``sx_ref_trk_pkg`` gives two
+expectations. Its fixed-point path follows :doc:`disc` to the bit (CORDIC,
+divides, rounding), and every result field must equal it. Its
+double-precision path computes the same method on exact envelopes, and the
+code estimate must lie within 0.002 chip of it. Where an envelope comparison
+is within the CORDIC's error of its threshold, either side of the decision
+is accepted on the double-precision path.
+
+=================  ===========================================================
+test               checks
+=================  ===========================================================
+disc_sweep         bit-exact fields, 0.002 chip, phase within 1.5 and frequency
+                   within 3 LSB of double precision, every case reached
+disc_sign          as ``disc_sweep``, and the sign of ``code_err`` equals the
+                   sign of the offset over the open range ``±(N+1)/4``
+disc_corners       ε met exactly and one LSB below it, peaks midway between the
+                   edge taps and a tenth of a chip beyond the array, K = 2 to 6
+                   with offsets, invalid and saturated dumps, a change of N, a
+                   new generation, skipped epochs, a falling enable, all-zero taps
+=================  ===========================================================
+
+``disc_sign`` fails by design of the method as specified. The vertex clamp
+holds the estimate at the nearer tap for peaks within about a third of a tap
+spacing of it, so ``code_err`` is 0 for offsets below about 0.08 chip (32 of
+298 offsets for BOC(1,1) at ``N = 2``), where the sign is expected to be
+correct.
+
+The closed-loop tests take the code tracking error from the raw dumps. We
+average the tap envelopes of the last four valid dumps and fit the
+correlation of the satellite's modulation with the BOC(1,1) replica over
+offsets of up to a chip, so a channel on a side peak shows an error near half
+a chip. ``trk_pullin`` expects less than 0.15 chip at the end, which allows
+the discriminator's dead band, and less than 0.25 chip in every window of
+its second half. The settled phase error is compared with the loop model
+(zero for a third-order loop, ``R T / c_vp`` for a second-order one under a
+ramp of ``R`` Hz/s).
 
 Invariant checkers
 ------------------

@@ -37,7 +37,10 @@ part of the block yet.
      - serious
      - The epsilon test reads the tap one chip inside the near edge, and cases
        1 and 10 use those taps, normalized and signed by the peak's side.
-     - Discriminator sweep over ±(N+1)/4 for three shapes: not yet written.
+     - ``disc_sweep`` (0.002 chip of the double-precision method over
+       ±N/4, bit-exact fields) and ``disc_sign`` (sign over ±(N+1)/4, a known
+       issue because the clamp gives 0 within about 0.08 chip of a tap).
+       ``trk_pullin`` in closed loop.
    * - 3
      - An open-loop channel with a rate stays at its commanded frequency,
        because every visit reloads it, and a pending slew is applied at every
@@ -52,8 +55,8 @@ part of the block yet.
      - serious
      - Generation count per channel, bumped at each enable and carried by
        dumps and commands; stale commands are dropped.
-     - ``sched_unit`` (stale command dropped); closed-loop cycling is not yet
-       written (loop engine not built).
+     - ``sched_unit`` (stale command dropped) and ``trk_reenable``
+       (closed-loop cycling, the new generation's dumps against the model).
    * - 5
      - A decimated channel latches its tick 0.0375 chip away from a full-rate
        channel on the same satellite.
@@ -68,7 +71,8 @@ part of the block yet.
      - serious
      - Two-stage discriminator: intake at visit pace, update per finished
        interval.
-     - 95-channel burst at the shortest dump length: not yet written.
+     - ``trk_burst`` (95 visits per round, 32-chip dumps, every dump
+       against the model and every interval accounted for).
    * - 7
      - A flooder that resubmits after each dispatch resets its debt and keeps
        the victim from its turn.
@@ -148,7 +152,8 @@ part of the block yet.
      - An interval starts only at a dump whose epoch count modulo K equals
        the channel's interval offset (TRACK[13:9]). Dumps before the first
        such boundary are discarded.
-     - Interval alignment test: not yet written (discriminator not built).
+     - ``disc_corners`` (K = 2 to 6 with offsets, intervals against the
+       intake rules bit for bit).
    * - R4
      - The front end drops valid for 1,000 cycles mid-epoch. Nothing is
        counted, so the time base falls 1,000 samples behind.

@@ -81,6 +81,17 @@ disable is not modelled.
 cycles give the double-precision phase of a channel with constant commands at
 raw sample `idx`, for the error-bound checks.
 
+### Tracking: `sx_ref_trk_pkg`
+
+The discriminator and loop engine, from `doc/disc.rst` and `doc/loop.rst`.
+
+| class | use |
+|---|---|
+| `sx_ref_shape` | `value(shape, tau)`: equations (2) to (4) of the correlator-array paper (CBOC with the plus sign); `replica(shape, tau)`: the shape against a BOC(1,1) replica; `pulse_corr(a, b, tau)`: exact correlation of two BOC(p,1) chip pulses |
+| `sx_ref_intake` | one channel's interval rules; `add(dump_t)` returns the finished `sx_ref_interval` (sums, flags, `first`, previous prompt and whether the frequency is valid) or null; `disabled()` for a falling enable |
+| `sx_ref_disc` | `fixed(...)`: every result field bit for bit, through `cordic(x, y, four_quadrant)`; `code(u, n, eps, tol)`: the double-precision estimate on exact envelopes, with every outcome that a comparison within `tol` admits; `phase` and `freq` in double precision |
+| `sx_ref_loop` | `configure(trk_cfg_t)`, `seed`, `update` in Hz and cycles, the lock detector and loss-of-lock count, and `settled_phase(rate)` under a Doppler-rate ramp |
+
 ### Signal: `sx_signal_pkg::sx_signal`
 
 `new(sig_mode_e mode, longint seed)` with `mode` one of `SigNoisy`,
@@ -88,7 +99,9 @@ raw sample `idx`, for the error-bound checks.
 `SigRandom` (uniform 4-bit values). `add_sat(sx_sat s)` takes up to twelve
 satellites. An `sx_sat` has `code[]`, `sec[]`, `data_code[]`, `data[]`, `boc`,
 `code_phase` (chips at sample 0), `doppler` (Hz), `doppler_rate` (Hz/s),
-`carr_phase` (cycles), `cn0` (dB-Hz) and `amplitude`, and
+`carr_phase` (cycles), `cn0` (dB-Hz), `amplitude`, `mboc` (1 CBOC(6,1,1/11),
+2 TMBOC(6,1,4/33) on chips 0, 4, 6 and 29 of every 33, for a BOC satellite)
+and `end_time` (seconds, the satellite is gone from then on), and
 `random_codes(rng, len, sec_len, data_len, with_data_code)` fills the codes.
 `raw_sample_t sample(longint idx)` gives samples in any order above the last
 `release_before(idx)`, and `begin_at(idx)` starts the sequence late. The band

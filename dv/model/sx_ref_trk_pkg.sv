@@ -618,6 +618,35 @@ package sx_ref_trk_pkg;
       return event_now;
     endfunction
 
+    // Phase error trajectory of the loop from a start frequency error in Hz
+    // under a Doppler ramp in Hz/s, with ideal discriminators: the phase error
+    // is the mean over each interval, the FLL error its change. Returns the
+    // mean phase error over intervals first to last (0-based).
+    function real predict_phase(real freq_error, real doppler_rate, int first, int last);
+      real true_phase = 0.0;
+      real nco_phase = 0.0;
+      real true_freq = 0.0;
+      real nco_freq = freq_error;
+      real p = 0.0;
+      real previous = 0.0;
+      real sum = 0.0;
+      v = nco_freq;
+      a = 0.0;
+      for (int k = 0; k <= last; k++) begin
+        real start_difference = true_phase - nco_phase;
+        true_phase += true_freq * t + 0.5 * doppler_rate * t * t;
+        true_freq += doppler_rate * t;
+        nco_phase += nco_freq * t;
+        p = (start_difference + true_phase - nco_phase) / 2.0;
+        a = third ? a + c_ap * p + c_af * (fll && k > 0 ? p - previous : 0.0) : 0.0;
+        v = v + a + c_vp * p + c_vf * (fll && k > 0 ? p - previous : 0.0);
+        nco_freq = v + c_op * p;
+        previous = p;
+        if (k >= first) sum += p;
+      end
+      return sum / real'(last - first + 1);
+    endfunction
+
     // Settled phase error in cycles under a constant Doppler rate in Hz/s.
     // A third-order loop follows a ramp with no error; a second-order loop
     // needs the error that makes c_vp p per interval equal the ramp.

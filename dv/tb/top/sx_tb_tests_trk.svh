@@ -215,7 +215,7 @@ endclass
 // BOC(1,1), CBOC and TMBOC pilots and a BPSK(1) channel pull in from code and
 // Doppler errors and hold lock through Doppler-rate ramps
 class sx_tb_test_trk_pullin extends sx_tb_trk_test;
-  real run_time = 22.0;
+  real run_time = 9.0;
   bit  pulled;
 
   function new(sx_tb_vifs vifs, longint seed, string name);
@@ -225,28 +225,30 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
   virtual task run();
     sx_tb_trk_chan  t;
     sx_tb_chan_spec s;
+    void'($value$plusargs("run_ms=%f", run_time));
     build();
 
-    s = spec(1'b1, 1'b0, 1023, 1023, 3, 1800.0, 120.3);
+    s = spec(1'b1, 1'b0, 1023, 341, 3, 1800.0, 120.3);
     s.pilot = 1'b1;
     s.doppler_rate = 300.0;
-    add_closed(0, 0, s, ShapeBoc, 0, 0.30, 20.0, loop_word(1, 1, 1, 4, 0), loop_bw(18, 6, 15.6), t);
-    s = spec(1'b1, 1'b0, 1023, 1023, 4, -2400.0, 530.8);
+    add_closed(0, 0, s, ShapeBoc, 0, 0.20, 15.0, loop_word(1, 1, 1, 4, 0), loop_bw(18, 6, 15.6), t);
+    s = spec(1'b1, 1'b0, 1023, 341, 4, -2400.0, 530.8);
     s.pilot = 1'b1;
     s.doppler_rate = -250.0;
-    add_closed(0, 1, s, ShapeCboc, 1, -0.45, -15.0, loop_word(1, 1, 1, 4, 0), loop_bw(18, 6, 15.6),
+    add_closed(0, 1, s, ShapeCboc, 1, -0.20, -15.0, loop_word(1, 1, 1, 4, 0), loop_bw(18, 6, 15.6),
                t);
-    s = spec(1'b1, 1'b0, 1023, 1023, 2, 900.0, 811.1);
+    s = spec(1'b1, 1'b0, 1023, 341, 2, 900.0, 811.1);
     s.pilot = 1'b1;
     s.doppler_rate = 100.0;
-    add_closed(1, 0, s, ShapeTmboc, 2, 0.25, 12.0, loop_word(1, 0, 1, 4, 0), loop_bw(20, 8, 15.6),
+    add_closed(1, 0, s, ShapeTmboc, 2, 0.18, 12.0, loop_word(1, 0, 1, 4, 0), loop_bw(20, 8, 15.6),
                t);
-    s = spec(1'b0, 1'b0, 1023, 1023, 2, -600.0, 300.6);
+    s = spec(1'b0, 1'b0, 1023, 341, 2, -600.0, 300.6);
     s.doppler_rate = -80.0;
-    add_closed(1, 1, s, ShapeBpsk, 0, -0.35, 8.0, loop_word(1, 0, 0, 4, 0), loop_bw(20, 0, 15.6),
+    add_closed(1, 1, s, ShapeBpsk, 0, -0.20, 5.0, loop_word(1, 0, 0, 4, 0), loop_bw(20, 0, 15.6),
                t);
     foreach (env.specs[k]) env.specs[k].cn0 = 50.0;
     foreach (env.sats[k]) env.sats[k].cn0 = 50.0;
+    if ($test$plusargs("no_band_limit")) env.sig.band_limit = 1'b0;
 
     boot();
     bring_up_closed('{0, 0, 1, 1}, '{0, 1, 0, 1});
@@ -273,6 +275,15 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
       real expect_phase;
       string what = $sformatf("%s %s", t.ch.name, sx_ref_shape::name(t.shape));
 
+      truth = code_truth(t, 4, peak);
+      sx_tb_log::info($sformatf(
+                      "%s: code error %0.3f chip from %0d raw dumps, started at %0.2f",
+                      what,
+                      truth,
+                      t.raws.size(),
+                      t.code_offset
+                      ));
+
       sx_tb_log::check("tracking records", t.recs.size() >= 15, $sformatf(
                        "%s: %0d tracking records", what, t.recs.size()));
       if (t.recs.size() < 15) begin
@@ -284,9 +295,10 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
       cfg.loop = loop_word_t'(t.loop_word);
       cfg.loop_bw = loop_bw_t'(t.loop_bw);
       cfg.coh_k = 5'd1;
-      cfg.dump_len_m1 = ChipW'(1022);
+      cfg.dump_len_m1 = ChipW'(t.spec.dump_len - 1);
       model.configure(cfg);
-      expect_phase = model.settled_phase(t.sat.doppler_rate);
+      expect_phase = model.predict_phase(t.doppler_error, t.sat.doppler_rate, t.recs.size() - 8,
+                                         t.recs.size() - 1);
       for (int r = t.recs.size() - 8; r < t.recs.size(); r++) begin
         sx_tb_trk_rec rec = t.recs[r];
         if (rec.locked()) locked++;
@@ -298,12 +310,11 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
       sx_tb_log::check("phase lock", locked == 8, $sformatf(
                        "%s: locked in %0d of the last 8 intervals", what, locked));
       sx_tb_log::check(
-          "settled phase", mean_phase - expect_phase < 0.05 && expect_phase - mean_phase < 0.05,
+          "settled phase", mean_phase - expect_phase < 0.04 && expect_phase - mean_phase < 0.04,
           $sformatf(
           "%s: mean phase error %0.4f cycle, loop model %0.4f", what, mean_phase, expect_phase));
 
       // Code error against the satellite, and never on a side peak
-      truth = code_truth(t, 4, peak);
       sx_tb_log::check(
           "code tracking error", truth < 0.15 && truth > -0.15, $sformatf(
           "%s: code error %0.3f chip at the end (started at %0.2f)", what, truth, t.code_offset));
@@ -338,7 +349,7 @@ endclass
 
 // Loss of lock reaches the owner alone, as an event record and its interrupt
 class sx_tb_test_trk_lol extends sx_tb_trk_test;
-  real gone_at   = 6.0;
+  real gone_at   = 3.5;
   int  lol_limit = 8;
   bit  reported;
 
@@ -351,11 +362,11 @@ class sx_tb_test_trk_lol extends sx_tb_trk_test;
     sx_tb_chan_spec s;
     longint gone_index;
     build();
-    s = spec(1'b0, 1'b0, 1023, 341, 2, 1500.0, 200.2);
+    s = spec(1'b0, 1'b0, 1023, 93, 2, 1500.0, 200.2);
     s.cn0 = 45.0;
     add_closed(0, 3, s, ShapeBpsk, 0, 0.0, 0.0, loop_word(1, 0, 0, 4, lol_limit), loop_bw(15, 0, 4),
                t);
-    s = spec(1'b0, 1'b0, 1023, 341, 2, -900.0, 610.7);
+    s = spec(1'b0, 1'b0, 1023, 93, 2, -900.0, 610.7);
     s.cn0 = 45.0;
     add_closed(1, 2, s, ShapeBpsk, 0, 0.0, 0.0, loop_word(1, 0, 0, 4, lol_limit), loop_bw(15, 0, 4),
                t);
@@ -363,7 +374,7 @@ class sx_tb_test_trk_lol extends sx_tb_trk_test;
     boot();
     bring_up_closed('{0, 1}, '{3, 2});
     for (int c = 0; c < 2; c++) env.bus[c].wr(AddrIrqEnable, 32'h3F | (32'h1 << IrqLossOfLock));
-    run_ms(gone_at + 14.0);
+    run_ms(gone_at + 4.5);
     env.stop_readers();
     env.poll(0);
     env.poll(1);

@@ -118,11 +118,9 @@ disc_corners       ε met exactly and one LSB below it, peaks midway between the
                    new generation, skipped epochs, a falling enable, all-zero taps
 =================  ===========================================================
 
-``disc_sign`` fails by design of the method as specified. The vertex clamp
-holds the estimate at the nearer tap for peaks within about a third of a tap
-spacing of it, so ``code_err`` is 0 for offsets below about 0.08 chip (32 of
-298 offsets for BOC(1,1) at ``N = 2``), where the sign is expected to be
-correct.
+Near every tap the clamp holds the estimate one LSB beside the tap, on the
+side of the chosen interval, so ``disc_sign`` also sees a non-zero estimate of
+the right sign for offsets below 0.083 chip.
 
 The closed-loop tests take the code tracking error from the raw dumps. We
 average the tap envelopes of the last four valid dumps and fit the

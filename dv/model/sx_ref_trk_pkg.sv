@@ -4,6 +4,9 @@ package sx_ref_trk_pkg;
 
   localparam real TrkPi = 3.14159265358979323846;
 
+  // The fitted vertex stops one output LSB inside its interval
+  localparam real VertexClamp = 0.125 - 1.0 / 4096.0;
+
   typedef enum int {
     ShapeBpsk,
     ShapeBoc,
@@ -250,8 +253,8 @@ package sx_ref_trk_pkg;
       if (code_case == 10) return -real'(n) * abs(u[4-n+4] - u[4-n+3]) / peak;
       nodes(u, n, m, right, k, v);
       den = v[1] + v[2] - v[0] - v[3];
-      f   = (den <= 0.0) ? 0.125 : abs(v[2] - v[1]) / (2.0 * den);
-      if (f > 0.125) f = 0.125;
+      f   = (den <= 0.0) ? VertexClamp : abs(v[2] - v[1]) / (2.0 * den);
+      if (f > VertexClamp) f = VertexClamp;
       if (v[2] < v[1]) f = -f;
       else if (v[2] == v[1]) f = 0.0;
       return real'(2 * k - 7) / 8.0 + f;
@@ -393,10 +396,10 @@ package sx_ref_trk_pkg;
           foreach (vi[i]) vi[i] = longint'(v[i]);
           den  = vi[1] + vi[2] - vi[0] - vi[3];
           diff = vi[2] - vi[1];
-          if (den <= 0) f = 8192;
+          if (den <= 0) f = 8176;
           else begin
             f = ((diff < 0 ? -diff : diff) << 15) / den;
-            if (f > 8192) f = 8192;
+            if (f > 8176) f = 8176;
           end
           if (diff < 0) f = -f;
           else if (diff == 0) f = 0;

@@ -10,5 +10,6 @@ Shaoxing-GNSS baseband
    engine
    scheduler
    disc
+   loop
    verification
    design_review

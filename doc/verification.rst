@@ -18,7 +18,9 @@ Testbenches
 bench             scope
 ================  ================================================================
 ``top``           ``sx_top`` with AXI4-Lite drivers for both clients, an AXI4
-                  memory with random backpressure and injectable SLVERR, a
+                  memory with random backpressure, a write-response latency
+                  per client and injectable SLVERR that follows each ring's
+                  issue and commit pointers and checks every burst's slot, a
                   front-end driver that can stop the core clock or drop valid,
                   a ring reader that works as software does, the scoreboard and
                   the invariant checkers
@@ -85,14 +87,47 @@ churn                  bulk decimated disables and full-rate enables by one clie
                        while the other tracks at full quota, latency on every dump
 trk_pullin             BOC(1,1), CBOC and TMBOC pilots and a BPSK(1) channel pull
                        in from code and Doppler errors in closed loop and stay
-                       locked through Doppler-rate ramps, off no side peak
+                       locked through Doppler-rate ramps, never on a side peak
 trk_lol                loss of lock of one client's satellite reaches that client
                        alone, as an event record and its interrupt
 trk_burst              95 visits per round with every channel dumping every 32
                        chips, no dump or interval lost
 trk_reenable           disable and re-enable in closed loop, the new generation's
                        dumps match the model until its own first loop update
+sys_burst_latency      94 units with every channel dumping in one round, raw
+                       records, a 500-cycle write response and random AW and W
+                       backpressure: nothing dropped and every dump on time
+sys_slow_client        client 1's ring answers after 2,000 cycles while client 0
+                       runs its peak load at 500 cycles and drops nothing
+sys_error_outstanding  an error response with several bursts outstanding halts
+                       the ring at the last OKAY, and a restart writes on from it
+sys_ring_last_slot     a 16-record ring filled to its last slot with bursts in
+                       flight and slow responses, no unread record overwritten
+sys_slew_freq          a slew and a frequency write before one visit, a frequency
+                       write one visit after a slew, and sixteen slews between
+                       two visits of a decimated channel
+sys_isolation          client 1 cycles enables, fills its ring and gets error
+                       responses while client 0's pages, quota, states and
+                       records are checked throughout
+sys_loop_words         the interval offset in TRACK, LOOP and LOOP_BW with and
+                       without reserved bits, and host control writes dropped
+                       in closed loop and taken again in open loop
+sys_search_handover    a detection handed over to a channel that then tracks
+                       (checked against the satellite and bit-exactly against
+                       the model), and a second one refused by the spent quota
+sys_search_cancel_fft  a fine-frequency job cancelled inside its FFT, timed
+                       from an identical job on the same snapshot
+sys_search_fairness    one client floods, resubmits after dispatch, cancels and
+                       resubmits and cycles enables, while the other keeps a job
+                       queued; its share of search time and the start of a job
+                       queued while idle
 =====================  ==========================================================
+
+At the top level the two clients take turns, so every search job captures
+its own 8 ms snapshot. ``sys_search_fairness`` therefore runs a few jobs, and
+its share is only good to one job over the number of jobs. The 200-job
+figures for both weight settings come from the ``search_unit`` bench, whose
+datapath stand-in does not capture.
 
 Tracking checks
 ---------------
@@ -142,16 +177,17 @@ Invariant checkers
 The scoreboard checks three invariants on every record.
 
 * Every sample enters each enabled channel's epoch exactly once. The checker
-  follows each channel's epoch count through its dumps, and a step other than
-  one must match the span the model computed for that gap.
+  follows each channel's epoch count through its dumps, and every step must
+  be one plus the dump's skipped count, which only a span dump can carry.
 * All records of one tick carry one sample index. The checker runs on every
   tick record, but the tick issue is not built yet, so it has had no record
   to check. It is not counted as covered.
 * Nothing one client does changes the other's contexts, records or quota.
-  The ``churn``, ``axi_slverr`` and ``ring_window`` tests check the quiet
-  client's records bit-exactly while the other churns, gets error responses or
-  misconfigures its ring. The isolation test under a flooding search client
-  waits for the search engine.
+  The ``churn``, ``axi_slverr``, ``ring_window``, ``sys_slow_client`` and
+  ``sys_isolation`` tests check the quiet client's records bit-exactly while
+  the other churns, gets error responses, misconfigures its ring or lets it
+  fill. ``sys_isolation`` also reads back the quiet client's pages, cost and
+  channel states while the other works.
 
 Planted faults
 --------------

@@ -1,7 +1,5 @@
 // Closed-loop tracking tests
 
-localparam bit [7:0] PageLoop = 8'h44;
-localparam bit [7:0] PageLoopBw = 8'h48;
 localparam int IrqLossOfLock = 8;
 localparam int EventLossOfLock = 5;
 

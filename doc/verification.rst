@@ -44,6 +44,10 @@ bench             scope
 ``search_core``   ``sx_search_core``, written by its designer; a satellite generator,
                   a code memory with stalls and an integer model of the datapath
                   from :doc:`search_core`, checked exactly and against the truth
+``disc``          ``sx_disc``; noiseless BOC(1,1), CBOC and TMBOC taps over a
+                  fine offset sweep, bit for bit against the fixed-point
+                  definition and within 0.002 chip of the double-precision
+                  method, and the interval rules
 ``disc_unit``     ``sx_disc`` with its own CORDIC and divider; CORDIC and divider
                   against real and wide integer arithmetic, interval sums and
                   alignment, restarts, overrun, an aligned burst of 95 channels,
@@ -54,11 +58,12 @@ bench             scope
 ``ram``
 ================  ================================================================
 
-The ``sched``, ``corr_prep``, ``disc_unit`` and ``loop`` benches were written
-by the designers of those units, and their expected values come from the
-reference model or from a reference in the bench written from :doc:`engine`,
-:doc:`disc` or :doc:`loop`. All other benches were written without reading
-the RTL bodies.
+The ``sched``, ``corr_prep``, ``disc_unit``, ``loop``, ``search`` and
+``search_core`` benches were written by the designers of those units, and
+their expected values come from the reference model or from a reference in
+the bench written from :doc:`engine`, :doc:`disc`, :doc:`loop`,
+:doc:`search` or :doc:`search_core`. All other benches were written without
+reading the RTL bodies.
 
 Top-level tests
 ---------------
@@ -88,6 +93,15 @@ full_load              exactly 94 units of full-rate and decimated channels of b
                        clients, latency of every dump against its target
 churn                  bulk decimated disables and full-rate enables by one client
                        while the other tracks at full quota, latency on every dump
+trk_pullin             BOC(1,1), CBOC and TMBOC pilots and a BPSK(1) channel pull
+                       in from code and Doppler errors in closed loop and stay
+                       locked through Doppler-rate ramps, never on a side peak
+trk_lol                loss of lock of one client's satellite reaches that client
+                       alone, as an event record and its interrupt
+trk_burst              95 visits per round with every channel dumping every 32
+                       chips, no dump or interval lost
+trk_reenable           disable and re-enable in closed loop, the new generation's
+                       dumps match the model until its own first loop update
 sys_burst_latency      94 units with every channel dumping in one round, raw
                        records, a 500-cycle write response and random AW and W
                        backpressure: nothing dropped and every dump on time
@@ -122,6 +136,48 @@ its own 8 ms snapshot. ``sys_search_fairness`` therefore runs a few jobs, and
 its share is only good to one job over the number of jobs. The 200-job
 figures for both weight settings come from the ``search_unit`` bench, whose
 datapath stand-in does not capture.
+
+Tracking checks
+---------------
+
+The discriminator bench drives ``sx_disc`` with the correlation shapes of
+equations (2) to (4) of the correlator-array paper, sampled at the taps,
+rotated by a random carrier phase and scaled to between 2^16 and 2^22. The
+offsets run from ``-(N+2)/4`` to ``(N+2)/4`` chip in steps of 0.005 chip for
+``N`` = 2, 3 and 4, each on a K = 1 interval. ``sx_ref_trk_pkg`` gives two
+expectations. Its fixed-point path follows :doc:`disc` to the bit (CORDIC,
+divides, rounding), and every result field must equal it. Its
+double-precision path computes the same method on exact envelopes, and the
+code estimate must lie within 0.002 chip of it. Where an envelope comparison
+is within the CORDIC's error of its threshold, either side of the decision
+is accepted on the double-precision path.
+
+=================  ===========================================================
+test               checks
+=================  ===========================================================
+disc_sweep         bit-exact fields, 0.002 chip, phase within 1.5 and frequency
+                   within 3 LSB of double precision, every case reached
+disc_sign          as ``disc_sweep``, and the sign of ``code_err`` equals the
+                   sign of the offset over the open range ``±(N+1)/4``
+disc_corners       ε met exactly and one LSB below it, peaks midway between the
+                   edge taps and a tenth of a chip beyond the array, K = 2 to 6
+                   with offsets, invalid and saturated dumps, a change of N, a
+                   new generation, skipped epochs, a falling enable, all-zero taps
+=================  ===========================================================
+
+Near every tap the clamp holds the estimate one LSB beside the tap, on the
+side of the chosen interval, so ``disc_sign`` also sees a non-zero estimate of
+the right sign for offsets below 0.083 chip.
+
+The closed-loop tests take the code tracking error from the raw dumps. We
+average the tap envelopes of the last four valid dumps and fit the
+correlation of the satellite's modulation with the BOC(1,1) replica over
+offsets of up to a chip, so a channel on a side peak shows an error near half
+a chip. ``trk_pullin`` expects less than 0.15 chip at the end, which allows
+the discriminator's dead band, and less than 0.25 chip in every window of
+its second half. The settled phase error is compared with the loop model
+(zero for a third-order loop, ``R T / c_vp`` for a second-order one under a
+ramp of ``R`` Hz/s).
 
 Invariant checkers
 ------------------

@@ -1180,6 +1180,10 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
       sx_tb_test_churn test = new(vifs, seed, name);
       return test;
     end
-    default: return make_sys_test(name, vifs, seed);
+    default: begin
+      sx_tb_test test = make_trk_test(name, vifs, seed);
+      if (test == null) test = make_sys_test(name, vifs, seed);
+      return test;
+    end
   endcase
 endfunction

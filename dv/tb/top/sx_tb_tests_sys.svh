@@ -1,7 +1,110 @@
 // System tests of the record path, the control words and client isolation
 
+// Search registers of each client's map
+localparam bit [19:0] AddrJobCode = 20'h00100;
+localparam bit [19:0] AddrJobCodeRate = 20'h00104;
+localparam bit [19:0] AddrJobPhase = 20'h00108;
+localparam bit [19:0] AddrJobGrid = 20'h0010C;
+localparam bit [19:0] AddrJobFreq = 20'h00110;
+localparam bit [19:0] AddrJobSpacing = 20'h00114;
+localparam bit [19:0] AddrJobThreshold = 20'h00118;
+localparam bit [19:0] AddrJobFlags = 20'h0011C;
+localparam bit [19:0] AddrJobSubmit = 20'h00120;
+localparam bit [19:0] AddrJobCancel = 20'h00124;
+localparam bit [19:0] AddrSearchStatus = 20'h00128;
+localparam int IrqSearchDone = 6;
+localparam int IrqSearchCancelled = 7;
+
+// Nominal code rate, 1.023 Mchip/s at 40.92 Msps in 2^-32 chip per raw sample
+localparam longint NominalCodeRate = 64'd107374182;
+
+// One search job as a client stages it
+class sx_tb_search_job;
+  int code_base;
+  int code_len = 1023;
+  bit boc;
+  longint code_rate = NominalCodeRate;
+  int start_phase;
+  int phases = 64;
+  int step = 1;
+  int bin_count = 1;
+  int center_hz;
+  int spacing_hz = 500;
+  int sums = 1;
+  int threshold = 16'hFFFF;
+  bit fine;
+  bit reuse = 1'b1;
+  bit handover;
+  int chan;
+endclass
+
+// A search result as the client reads it from its ring
+class sx_tb_search_result;
+  sx_tb_record rec;
+  longint landed;
+
+  function bit detected();
+    return rec.data[5];
+  endfunction
+
+  function bit cancelled();
+    return rec.data[6];
+  endfunction
+
+  function bit invalid_snap();
+    return rec.data[7];
+  endfunction
+
+  function int slot();
+    return int'(rec.data[10:8]);
+  endfunction
+
+  function bit attempted();
+    return rec.data[12];
+  endfunction
+
+  function bit fine_valid();
+    return rec.data[13];
+  endfunction
+
+  function bit captured();
+    return rec.data[14];
+  endfunction
+
+  function admit_e outcome();
+    return admit_e'(rec.data[26:24]);
+  endfunction
+
+  function int step();
+    return int'(rec.data[31:28]);
+  endfunction
+
+  // Projected channel state of an attempted hand-over
+  function bit [31:0] start_block();
+    return rec.data[351:320];
+  endfunction
+
+  function bit [13:0] init_chip();
+    return rec.data[365:352];
+  endfunction
+
+  function bit [31:0] init_frac();
+    return rec.data[415:384];
+  endfunction
+
+  function bit [47:0] carr_word();
+    return rec.data[463:416];
+  endfunction
+
+  function bit [31:0] code_rate();
+    return rec.data[511:480];
+  endfunction
+endclass
+
 class sx_tb_test_sys extends sx_tb_test;
   sx_tb_chan chans[$];
+  int submitted[2];
+  int refused_submits[2];
 
   function new(sx_tb_vifs vifs, longint seed, string name);
     super.new(vifs, seed, name);
@@ -115,6 +218,54 @@ class sx_tb_test_sys extends sx_tb_test;
     env.page_write(ch, PageStart, 32'(ch.start_block), 1'b0);
     env.enable_channel(ch);
   endtask
+
+  // Stages a job and submits it; the slot comes from SEARCH_STATUS
+  task submit_job(int client, sx_tb_search_job job, output bit accepted, output int slot);
+    bit [31:0] status;
+    int resp;
+    env.bus[client].wr(AddrJobCode,
+                       32'(job.code_base) | (32'(job.code_len - 1) << 16) | (32'(job.boc) << 31));
+    env.bus[client].wr(AddrJobCodeRate, job.code_rate[31:0]);
+    env.bus[client].wr(AddrJobPhase, 32'(job.start_phase));
+    env.bus[client].wr(AddrJobGrid,
+                       32'(job.phases - 1) | (32'(job.step) << 11) |
+                       (32'(job.bin_count - 1) << 19) | (32'(job.sums - 1) << 25));
+    env.bus[client].wr(AddrJobFreq, 32'(job.center_hz));
+    env.bus[client].wr(AddrJobSpacing, 32'(job.spacing_hz));
+    env.bus[client].wr(AddrJobThreshold, 32'(job.threshold));
+    env.bus[client].wr(
+        AddrJobFlags,
+        32'(job.fine) | (32'(job.reuse) << 1) | (32'(job.handover) << 2) | (32'(job.chan) << 4));
+    env.bus[client].write(AddrJobSubmit, 32'h1, resp);
+    env.bus[client].rd(AddrSearchStatus, status);
+    accepted = resp == RespOkay;
+    slot = int'(status[6:4]);
+    sx_tb_log::check(
+        "submit outcome", accepted == (status[1:0] == 2'd0), $sformatf(
+        "client %0d JOB_SUBMIT response %0d with SEARCH_STATUS 0x%04h", client, resp, status[15:0]
+        ));
+    if (accepted) submitted[client]++;
+    else refused_submits[client]++;
+  endtask
+
+  task cancel_job(int client, int slot, output bit found);
+    int resp;
+    env.bus[client].write(AddrJobCancel, 32'(slot), resp);
+    found = resp == RespOkay;
+  endtask
+
+  // Search results that have reached the client's ring, in order
+  function void results(int client, ref sx_tb_search_result out[$]);
+    out.delete();
+    foreach (env.ring[client].records[k]) begin
+      if (env.ring[client].records[k].kind() == RecSearch) begin
+        sx_tb_search_result r = new();
+        r.rec = env.ring[client].records[k];
+        r.landed = r.rec.written_cycle;
+        out.push_back(r);
+      end
+    end
+  endfunction
 
   // Dumps the model predicts for a client's channels that never arrived
   function int missing_dumps(int client);
@@ -445,9 +596,10 @@ class sx_tb_test_slew_freq extends sx_tb_test_sys;
   endfunction
 endclass
 
-// Client 1 cycles its channel enables, lets its ring fill and gets AXI error
-// responses. Client 0's pages, quota, channel states and records stay exactly
-// as it left them, checked while client 1 works.
+// Client 1 cycles its channel enables, lets its ring fill, gets AXI error
+// responses and fills its search queue. Client 0's pages, quota, channel
+// states and records stay exactly as it left them, checked while client 1
+// works.
 class sx_tb_test_isolation extends sx_tb_test_sys;
   sx_tb_chan victims[$];
   sx_tb_chan cyclers[$];
@@ -484,8 +636,11 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
     env.bus[0].rd_expect(AddrRingCtrl, 32'h1, "client 0 RING_CTRL");
     env.bus[0].rd_expect(AddrRingDrops, 32'h0, "client 0 RING_DROPS");
     env.bus[0].rd(AddrIrqStatus, value);
-    sx_tb_log::check("victim interrupts", value[IrqHalted] == 1'b0 && value[IrqDrops] == 1'b0,
-                     $sformatf("client 0 IRQ_STATUS 0x%02h", value[7:0]));
+    sx_tb_log::check("victim interrupts",
+                     value[IrqHalted] == 1'b0 && value[IrqDrops] == 1'b0 &&
+                     value[IrqSearchDone] == 1'b0 && value[IrqSearchCancelled] == 1'b0,
+                     $sformatf("client 0 IRQ_STATUS 0x%03h", value[9:0]));
+    env.bus[0].rd_expect(AddrSearchStatus, 32'h0, "client 0 SEARCH_STATUS");
     context_checks++;
   endtask
 
@@ -518,6 +673,27 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
     foreach (chans[k]) begin
       if (chans[k].client == 0) victims.push_back(chans[k]);
       else if (!chans[k].decim && cyclers.size() < 6) cyclers.push_back(chans[k]);
+    end
+
+    // Client 1 fills its search queue, cancels one job and resubmits
+    begin
+      sx_tb_search_job job = new();
+      bit accepted;
+      bit found;
+      int slot;
+      int rel_base;
+      env.load_code(1, env.sats[0].code, rel_base);
+      job.code_base = rel_base;
+      for (int k = 0; k < 9; k++) begin
+        job.start_phase = int'(env.rng.below(10000));
+        submit_job(1, job, accepted, slot);
+        if (k == 7) cancel_job(1, slot, found);
+      end
+      sx_tb_log::check("aggressor search queue", submitted[1] == 9, $sformatf(
+                       "client 1 had %0d of 9 jobs accepted", submitted[1]));
+      submit_job(1, job, accepted, slot);
+      sx_tb_log::check("aggressor search queue", !accepted,
+                       "client 1 job accepted into a full queue");
     end
     run_ms(0.3);
     check_victim();
@@ -555,7 +731,16 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
     run_ms(0.3);
     env.finish();
     check_victim();
+    sx_tb_log::check("no search record for client 0",
+                     env.ring[0].records.size() > 0 && search_records(0) == 0, $sformatf(
+                     "client 0 received %0d search records", search_records(0)));
   endtask
+
+  function int search_records(int client);
+    sx_tb_search_result got[$];
+    results(client, got);
+    return got.size();
+  endfunction
 
   // Client 0's records are compared bit-exactly by the scoreboard, with no
   // drop allowed, while client 1 hit every kind of trouble
@@ -660,162 +845,11 @@ class sx_tb_test_loop_words extends sx_tb_test_sys;
   endfunction
 endclass
 
-// Search registers of each client's map
-localparam bit [19:0] AddrJobCode = 20'h00100;
-localparam bit [19:0] AddrJobCodeRate = 20'h00104;
-localparam bit [19:0] AddrJobPhase = 20'h00108;
-localparam bit [19:0] AddrJobGrid = 20'h0010C;
-localparam bit [19:0] AddrJobFreq = 20'h00110;
-localparam bit [19:0] AddrJobSpacing = 20'h00114;
-localparam bit [19:0] AddrJobThreshold = 20'h00118;
-localparam bit [19:0] AddrJobFlags = 20'h0011C;
-localparam bit [19:0] AddrJobSubmit = 20'h00120;
-localparam bit [19:0] AddrJobCancel = 20'h00124;
-localparam bit [19:0] AddrSearchStatus = 20'h00128;
-localparam int IrqSearchDone = 6;
-localparam int IrqSearchCancelled = 7;
-
-// Nominal code rate, 1.023 Mchip/s at 40.92 Msps in 2^-32 chip per raw sample
-localparam longint NominalCodeRate = 64'd107374182;
-
-// One search job as a client stages it
-class sx_tb_search_job;
-  int code_base;
-  int code_len = 1023;
-  bit boc;
-  longint code_rate = NominalCodeRate;
-  int start_phase;
-  int phases = 64;
-  int step = 1;
-  int bin_count = 1;
-  int center_hz;
-  int spacing_hz = 500;
-  int sums = 1;
-  int threshold = 16'hFFFF;
-  bit fine;
-  bit reuse = 1'b1;
-  bit handover;
-  int chan;
-endclass
-
-// A search result as the client reads it from its ring
-class sx_tb_search_result;
-  sx_tb_record rec;
-  longint landed;
-
-  function bit detected();
-    return rec.data[5];
-  endfunction
-
-  function bit cancelled();
-    return rec.data[6];
-  endfunction
-
-  function bit invalid_snap();
-    return rec.data[7];
-  endfunction
-
-  function int slot();
-    return int'(rec.data[10:8]);
-  endfunction
-
-  function bit attempted();
-    return rec.data[12];
-  endfunction
-
-  function bit fine_valid();
-    return rec.data[13];
-  endfunction
-
-  function bit captured();
-    return rec.data[14];
-  endfunction
-
-  function admit_e outcome();
-    return admit_e'(rec.data[26:24]);
-  endfunction
-
-  function int step();
-    return int'(rec.data[31:28]);
-  endfunction
-
-  // Projected channel state of an attempted hand-over
-  function bit [31:0] start_block();
-    return rec.data[351:320];
-  endfunction
-
-  function bit [13:0] init_chip();
-    return rec.data[365:352];
-  endfunction
-
-  function bit [31:0] init_frac();
-    return rec.data[415:384];
-  endfunction
-
-  function bit [47:0] carr_word();
-    return rec.data[463:416];
-  endfunction
-
-  function bit [31:0] code_rate();
-    return rec.data[511:480];
-  endfunction
-endclass
-
 class sx_tb_test_search extends sx_tb_test_sys;
   int code_base[2];
-  int submitted[2];
-  int refused_submits[2];
 
   function new(sx_tb_vifs vifs, longint seed, string name);
     super.new(vifs, seed, name);
-  endfunction
-
-  // Stages a job and submits it; the slot comes from SEARCH_STATUS
-  task submit_job(int client, sx_tb_search_job job, output bit accepted, output int slot);
-    bit [31:0] status;
-    int resp;
-    env.bus[client].wr(AddrJobCode,
-                       32'(job.code_base) | (32'(job.code_len - 1) << 16) | (32'(job.boc) << 31));
-    env.bus[client].wr(AddrJobCodeRate, job.code_rate[31:0]);
-    env.bus[client].wr(AddrJobPhase, 32'(job.start_phase));
-    env.bus[client].wr(AddrJobGrid,
-                       32'(job.phases - 1) | (32'(job.step) << 11) |
-                       (32'(job.bin_count - 1) << 19) | (32'(job.sums - 1) << 25));
-    env.bus[client].wr(AddrJobFreq, 32'(job.center_hz));
-    env.bus[client].wr(AddrJobSpacing, 32'(job.spacing_hz));
-    env.bus[client].wr(AddrJobThreshold, 32'(job.threshold));
-    env.bus[client].wr(
-        AddrJobFlags,
-        32'(job.fine) | (32'(job.reuse) << 1) | (32'(job.handover) << 2) | (32'(job.chan) << 4));
-    env.bus[client].write(AddrJobSubmit, 32'h1, resp);
-    env.bus[client].rd(AddrSearchStatus, status);
-    accepted = resp == RespOkay;
-    slot = int'(status[6:4]);
-    sx_tb_log::check(
-        "submit outcome", accepted == (status[1:0] == 2'd0), $sformatf(
-        "client %0d JOB_SUBMIT response %0d with SEARCH_STATUS 0x%04h", client, resp, status[15:0]
-        ));
-    if (accepted) submitted[client]++;
-    else refused_submits[client]++;
-  endtask
-
-  task cancel_job(int client, int slot, output bit found);
-    int resp;
-    env.bus[client].write(AddrJobCancel, 32'(slot), resp);
-    found = resp == RespOkay;
-  endtask
-
-  // Search results that have reached the client's ring, in order
-  function void results(int client, ref sx_tb_search_result out[$]);
-    out.delete();
-    foreach (env.ring[client].records[k]) begin
-      if (env.ring[client].records[k].kind() == RecSearch) begin
-        sx_tb_search_result r = new();
-        r.rec = env.ring[client].records[k];
-        r.landed = r.rec.written_cycle;
-        out.push_back(r);
-      end
-    end
   endfunction
 
   task wait_results(int client, int count, int limit_ms);

@@ -24,7 +24,8 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
 # Memory macros placed by the RAM wrappers
-SX_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeregfile_128x64
+SX_MACROS = fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 \
+            fakeregfile_64x64 fakeregfile_128x64
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -37,5 +37,7 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/port/sx_port_rec.sv" -match "*'dump'*"
 // The record FIFO's ready already says full, so its count is left open.
 lint_off -rule PINCONNECTEMPTY -file "rtl/port/sx_port_rec.sv" -match "*count_o*"
 
-// The loop engine needs only the channel split of the partition.
+// The loop engine needs only the channel split of the partition, and its
+// control writes return no data.
 lint_off -rule UNUSEDSIGNAL -file "rtl/loop/sx_loop.sv" -match "*'part_i'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/loop/sx_loop.sv" -match "*'rsp_i'*"

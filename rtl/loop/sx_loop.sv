@@ -383,7 +383,7 @@ module sx_loop
   `SX_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i))
   `SX_ASSERT(CommandHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
   `SX_ASSERT(RecordHeld, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
-  `SX_ASSERT(ResponseIsOurs, rsp_valid_i |-> rsp_i.src == SrcLoop && !$isunknown(rsp_i))
+  `SX_ASSERT(ResponseIsOurs, rsp_valid_i |-> rsp_i.src == SrcLoop && !$isunknown(rsp_i.status))
   `SX_ASSERT(ResponseExpected, rsp_valid_i |-> outstanding_q != '0 || (cmd_valid_o && cmd_ready_i))
   `SX_ASSERT(CalcIdleOutsideCalc, calc_busy |-> stage_q inside {StLock, StCalc})
   `SX_ASSERT(CommandsOnlyClosed, cmd_valid_o |-> send_commands)

@@ -277,7 +277,8 @@ Verification
 The unit bench (``dv/tb/search``, test ``search_unit``) drives the real
 ``sx_search`` with a behavioural stand-in for the datapath, which takes two
 cycles per cost step, returns a result that is a fixed function of the job and
-sends the sub-blocks of a tone. The datapath has its own bench. Our bench
+sends the sub-blocks of a tone. The datapath has its own bench, and the two
+run together only in the top-level tests. Our bench
 keeps an independent model of the slots, the tags, the round robin and the
 scheduler's lane 2, and checks:
 

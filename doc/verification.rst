@@ -165,11 +165,18 @@ The closed-loop tests take the code tracking error from the raw dumps. We
 average the tap envelopes of the last four valid dumps and fit the
 correlation of the satellite's modulation with the BOC(1,1) replica over
 offsets of up to a chip, so a channel on a side peak shows an error near half
-a chip. ``trk_pullin`` expects less than 0.15 chip at the end, which allows
-the discriminator's dead band, and less than 0.25 chip in every window of
-its second half. The settled phase error is compared with the loop model
-(zero for a third-order loop, ``R T / c_vp`` for a second-order one under a
-ramp of ``R`` Hz/s).
+a chip. ``trk_pullin`` starts each replica 0.18 to 0.2 chip off and 5 to 15 Hz
+away. At the end the code error must be smaller than at the start and within
+0.05 chip of the loop model's first-order decay (``(1 - 4 B_d T)`` per valid
+interval), and every window of the second half must stay within 0.25 chip.
+The mean phase error of the last eight intervals must lie within 0.04 cycle
+of the loop model's trajectory under the same start error and Doppler ramp.
+
+``trk_reenable`` runs each generation in closed loop at K = 1 before its
+disable and checks from its tracking records that its loop did run. The next
+generation starts at K = 20, so its first 18 dumps cannot be touched by its
+own loop, and each of them must equal the model's dump from the host's
+settings. A late write of the old generation would change them.
 
 Invariant checkers
 ------------------

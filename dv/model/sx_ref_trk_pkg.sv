@@ -650,6 +650,13 @@ package sx_ref_trk_pkg;
       return sum / real'(last - first + 1);
     endfunction
 
+    // Code error after a number of valid intervals of the carrier-aided DLL,
+    // which removes 4 B_d T of the error per interval for a discriminator of
+    // unit gain
+    function real predict_code(real code_error, int intervals);
+      return code_error * $pow(1.0 - 4.0 * dll_bw * t, real'(intervals));
+    endfunction
+
     // Settled phase error in cycles under a constant Doppler rate in Hz/s.
     // A third-order loop follows a ramp with no error; a second-order loop
     // needs the error that makes c_vp p per interval equal the ramp.

@@ -271,6 +271,8 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
       int tail = 0;
       int worst_code_case = 0;
       real expect_phase;
+      real expect_code;
+      bit closer;
       string what = $sformatf("%s %s", t.ch.name, sx_ref_shape::name(t.shape));
 
       truth = code_truth(t, 4, peak);
@@ -312,10 +314,19 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
           $sformatf(
           "%s: mean phase error %0.4f cycle, loop model %0.4f", what, mean_phase, expect_phase));
 
-      // Code error against the satellite, and never on a side peak
-      sx_tb_log::check(
-          "code tracking error", truth < 0.15 && truth > -0.15, $sformatf(
-          "%s: code error %0.3f chip at the end (started at %0.2f)", what, truth, t.code_offset));
+      // Code error against the satellite, and never on a side peak. The loop
+      // model gives the error left after the valid intervals, the first
+      // interval after the enable being invalid.
+      expect_code = model.predict_code(-t.code_offset, t.recs.size() - 1);
+      closer = abs_real(truth) < abs_real(expect_code) + 0.05 &&
+          abs_real(truth) < abs_real(t.code_offset);
+      sx_tb_log::check("code tracking error", closer, $sformatf(
+                       "%s: code error %0.3f chip at the end, loop model %0.3f (start %0.2f)",
+                       what,
+                       truth,
+                       expect_code,
+                       -t.code_offset
+                       ));
       for (int r = t.raws.size() / 2; r < t.raws.size() - 4; r += 4) begin
         sx_tb_trk_chan part = new();
         real part_peak;
@@ -336,8 +347,12 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
                       t.recs[t.recs.size()-1].cn0(),
                       t.recs.size()
                       ));
-      pulled &= locked == 8 && truth < 0.15 && truth > -0.15;
+      pulled &= locked == 8 && closer;
     end
+  endfunction
+
+  static function real abs_real(real x);
+    return x < 0.0 ? -x : x;
   endfunction
 
   virtual function bit reached();
@@ -410,6 +425,11 @@ class sx_tb_test_trk_lol extends sx_tb_trk_test;
                        gone_index
                        ));
       reported = ok;
+      sx_tb_log::info($sformatf(
+                      "client 0 loss-of-lock event: %s, satellite gone at sample %0d",
+                      rec.describe(),
+                      gone_index
+                      ));
     end
     env.check_irq_cause(0, IrqLossOfLock, "loss of lock");
 
@@ -550,6 +570,7 @@ endclass
 class sx_tb_test_trk_reenable extends sx_tb_trk_test;
   int cycles = 4;
   int compared;
+  int loop_live;
   sx_tb_chan fresh[$];
 
   function new(sx_tb_vifs vifs, longint seed, string name);
@@ -572,18 +593,24 @@ class sx_tb_test_trk_reenable extends sx_tb_trk_test;
 
     // The first satellite in closed loop at K = 1, so loop writes are frequent
     program_closed(0, 5, 0, 1, fresh);
+    run_ms(0.5);
     for (int k = 1; k <= cycles; k++) begin
       sx_tb_chan old = fresh[$];
       bit [31:0] state;
-      run_ms(0.4 + 0.13 * k);
       env.timed_disable(old);
       do begin
         env.bus[0].rd(page_addr(5, PageState), state);
       end while (state[1]);
       env.admission.drained(old.abs);
       program_closed(0, 5, k, 20, fresh);
+
+      // Past the compared dumps, K = 1 makes the loop write at every dump
+      // until the next disable
+      run_ms(0.75);
+      env.bus[0].wr(page_addr(5, PageTrack), 32'(2) | (32'(1) << 3) | (32'h1 << 8), RespOkay,
+                    "TRACK");
+      run_ms(0.3 + 0.05 * k);
     end
-    run_ms(0.8);
     env.stop_readers();
     env.poll(0);
     env.poll(1);
@@ -635,12 +662,31 @@ class sx_tb_test_trk_reenable extends sx_tb_trk_test;
                        "%s gen %0d: %0d dumps before its first loop update", ch.name, ch.gen, seen
                        ));
     end
+    // Each generation before the last ran its loop closed, so its writes were live
+    for (int g = 0; g + 1 < fresh.size(); g++) begin
+      sx_tb_chan ch = fresh[g];
+      int closed = 0;
+      foreach (env.ring[0].records[r]) begin
+        sx_tb_record  rec = env.ring[0].records[r];
+        sx_tb_trk_rec t;
+        if (rec.kind() != RecTracking || rec.chan() != ch.rel || rec.gen() != int'(ch.gen)) begin
+          continue;
+        end
+        t = new(rec.data);
+        if (t.closed() && !t.invalid()) closed++;
+      end
+      if (closed >= 3) loop_live++;
+      sx_tb_log::check(
+          "old generation in closed loop", closed >= 3, $sformatf(
+          "%s gen %0d: %0d valid closed-loop intervals before its disable", ch.name, ch.gen, closed
+          ));
+    end
     sx_tb_log::info($sformatf(
                     "%0d dumps of %0d new generations compared", compared, fresh.size() - 1));
   endfunction
 
   virtual function bit reached();
-    return compared >= 18 * cycles;
+    return compared >= 18 * cycles && loop_live == cycles;
   endfunction
 endclass
 

@@ -268,8 +268,6 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
       real truth;
       real mean_phase = 0.0;
       int locked = 0;
-      int tail = 0;
-      int worst_code_case = 0;
       real expect_phase;
       real expect_code;
       bit closer;
@@ -303,7 +301,6 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
         sx_tb_trk_rec rec = t.recs[r];
         if (rec.locked()) locked++;
         mean_phase += rec.phase_err() / 8.0;
-        tail++;
         sx_tb_log::check("closed loop flag", rec.closed(), $sformatf(
                          "%s: tracking record without the closed-loop flag", what));
       end

@@ -43,8 +43,12 @@ The manager ``m_`` has ``awid[0:0]``, ``awaddr[31:0]``, ``awlen[7:0]``,
 64-byte record: INCR, eight beats of eight bytes, ``awsize = 3``, all strobes
 set, aligned to 64 bytes, with ``awid`` set to the client. ``awcache`` is
 ``4'b0011``, ``awprot`` is ``3'b000`` and ``awlock`` and ``awqos`` are zero.
-The manager never has more than one burst outstanding per client and never
-issues a write beat before its address has been accepted.
+The manager keeps up to 16 bursts outstanding per client and never issues a
+write beat before the address of its burst has been accepted. Write data
+follows the order of the addresses on the shared W channel, so the
+interconnect must not hold that channel back for one client's target while
+the other client's burst waits behind it. Otherwise a slow target of one
+client would stall the records of the other.
 
 Resets
 ------
@@ -75,7 +79,9 @@ both                The same as a core reset alone. No restart event is posted,
 While its own reset or the other domain's synchronized reset is asserted,
 ``fe_accept_o`` is low. The bus ports hold ``awready``, ``wready``,
 ``arready``, ``bvalid``, ``rvalid``, ``m_awvalid`` and ``m_wvalid`` low during
-core reset. The core reset is released through a two-flop synchronizer, so the
+core reset. A core reset also empties the record slots and FIFOs, clears the
+search job registers and abandons every burst outstanding, with its records
+lost and not counted, since RING_DROPS is cleared too. The core reset is released through a two-flop synchronizer, so the
 ports can accept a transfer from the third rising edge of ``clk_i`` after
 ``rst_ni`` rises. A request presented earlier simply waits for its ready.
 
@@ -133,8 +139,8 @@ offset  name             access  reset       fields
 0x06C   RING_WRPTR       RO      0           [31:0] records written by hardware
 0x070   RING_CTRL        RW      0           [0] enable, [1] halted (W1C, restarts)
 0x074   RING_DROPS       RO      0           [31:0] records dropped, saturating
-0x080   IRQ_STATUS       W1C     0           [5:0] interrupt causes, below
-0x084   IRQ_ENABLE       RW      0           [5:0] same bits as IRQ_STATUS
+0x080   IRQ_STATUS       W1C     0           [9:0] interrupt causes, below
+0x084   IRQ_ENABLE       RW      0           [9:0] same bits as IRQ_STATUS
 0x088   IRQ_THRESHOLD    RW      1           [15:0] unread records that raise the record cause
 0x090   TIME_LO          RO      0           [31:0] sample counter; a read latches TIME_HI
 0x094   TIME_HI          RO      0           [7:0] sample counter bits 39:32 at the last TIME_LO read
@@ -145,12 +151,24 @@ offset  name             access  reset       fields
 0x0AC   PART_MEM1_LIMIT  RW0     0           [31:6] client 1 window limit
 0x0B0   ALLOC_MEM_BASE   RO      0           [31:6] window base of this client
 0x0B4   ALLOC_MEM_LIMIT  RO      0           [31:6] window limit of this client
+0x100   JOB_CODE         RW      0           search job code, see `Search jobs`_
+0x104   JOB_CODE_RATE    RW      0           search job code rate
+0x108   JOB_PHASE        RW      0           search job first code phase
+0x10C   JOB_GRID         RW      0           search job grid
+0x110   JOB_FREQ         RW      0           search job centre Doppler
+0x114   JOB_SPACING      RW      0           search job bin spacing
+0x118   JOB_THRESHOLD    RW      0           search job detection threshold
+0x11C   JOB_FLAGS        RW      0           search job flags and hand-over channel
+0x120   JOB_SUBMIT       WO      --          any value submits the staged job
+0x124   JOB_CANCEL       WO      --          [2:0] queue slot to cancel
+0x128   SEARCH_STATUS    RO      0           outcome of the last submit or cancel
 ======  ===============  ======  ==========  ===============================================================
 
 Bits outside a client register's fields are ignored on a write and read as
-zero. A RING_SIZE write of a value above 20 gets SLVERR. A CH_ENABLE or
+zero, except in the search job registers, where they get SLVERR. A RING_SIZE write of a value above 20 gets SLVERR. A CH_ENABLE or
 CH_DISABLE write whose whole 32-bit value is not below ALLOC_CHAN gets SLVERR
-and does not reach the scheduler. Both read as zero with OKAY. ALLOC_CHAN and
+and does not reach the scheduler. Both read as zero with OKAY, and so do
+JOB_SUBMIT and JOB_CANCEL. ALLOC_CHAN and
 ALLOC_CODE are the partition as it stands, with split values above 128 or
 32768 taken as 128 or 32768. ENABLED0..3 and COST show only the client's own
 channels and charges, numbered from its channel 0, and bits past ALLOC_CHAN
@@ -183,7 +201,7 @@ code   name          meaning
 Interrupts
 ^^^^^^^^^^
 
-Each client has six causes in IRQ_STATUS, and its ``irq_o`` bit is high
+Each client has ten causes in IRQ_STATUS, and its ``irq_o`` bit is high
 while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The level follows the
 registers in the same cycle. A W1C write clears the bits written as 1, but a
 cause that is set in the cycle of the write stays set.
@@ -200,9 +218,15 @@ bit  cause               set when
                          overrun) is posted
 4    front-end restart   an event of kind 2 is posted
 5    admission refused   a CH_ENABLE write gets any status but accepted
+6    search done         a search result record with bit 6 clear is taken in
+7    search cancelled    a search result record with bit 6 set is taken in
+8    loss of lock        a loss-of-lock event record (type 5, kind 5) is taken in
+9    tick complete       never set, because this release builds no tick records
 ===  ==================  ======================================================
 
-Events set causes 3 and 4 in both clients. The record cause compares the
+Events set causes 3 and 4 in both clients. Causes 6 to 8 belong to the
+record's client and are set when the port takes the record in, whether or not
+it later reaches the ring. The record cause compares the
 pointers a few cycles after the advance, so a RING_RDPTR write that lands
 within three cycles of it may or may not be taken into account.
 
@@ -217,9 +241,9 @@ carries the requesting client, the global channel and a generation of zero.
 =====================  ==============  ===========================  ============
 access                 op              word                         data
 =====================  ==============  ===========================  ============
-page write, 0x00-0x40  cfg write       byte offset / 4              write data
+page write, 0x00-0x48  cfg write       byte offset / 4              write data
 page write, 0x80-0x90  ctl write       byte offset / 4              write data
-page read, 0x00-0x40   cfg read        byte offset / 4              zero
+page read, 0x00-0x48   cfg read        byte offset / 4              zero
 page read, 0x80-0x90   ctl read        byte offset / 4              zero
 STATE read             state read      0x30                         zero
 CH_ENABLE write        enable          0                            zero
@@ -254,6 +278,8 @@ offset   name        kind        fields
 0x1C     INIT_CARR   structural  [31:0] initial carrier phase
 0x20     START       structural  [31:0] start block
 0x40     TRACK       live        [2:0] ``N``, [7:3] coherent epochs ``K`` (1 to 20), [8] raw dump records
+0x44     LOOP        live        see below
+0x48     LOOP_BW     live        see below
 0x80     FREQ_LO     control     [31:0] carrier frequency bits 31:0
 0x84     FREQ_HI     control     [15:0] carrier frequency bits 47:32; the write issues a carrier command
 0x88     RATE        control     [31:0] signed frequency change per 256 raw samples
@@ -271,6 +297,27 @@ ALLOC_CODE, for SEC ``base + ceil(Ls / 32)``, and for DATA ``base`` must be
 below it. A field value outside its range (``N`` 2 to 4, ``K`` 1 to 20,
 reserved bits set) gets SLVERR as well. Offsets not in the table get SLVERR.
 
+LOOP and LOOP_BW hold the loop settings of :doc:`loop`. The port checks only
+their reserved bits and forwards them like TRACK.
+
+=======  ======  =================================================================
+word     bits    field
+=======  ======  =================================================================
+LOOP     0       closed loop (the loop engine owns the control words)
+LOOP     1       third-order carrier loop
+LOOP     2       FLL assist
+LOOP     3       tracking records on
+LOOP     7:4     one tracking record every value + 1 intervals
+LOOP     13:8    ε in 1/64 of the largest tap
+LOOP     19:14   C/N0 over value + 1 intervals
+LOOP     27:20   intervals out of lock before loss of lock, 0 for never
+LOOP     31:28   reserved, SLVERR when set
+LOOP_BW  9:0     PLL noise bandwidth in 1/8 Hz
+LOOP_BW  19:10   FLL bandwidth in 1/8 Hz
+LOOP_BW  29:20   DLL bandwidth in 1/64 Hz
+LOOP_BW  31:30   reserved, SLVERR when set
+=======  ======  =================================================================
+
 Commands from the host, the loop engine and the search engine meet in the
 scheduler's command port. It serves them round robin between the sources,
 and commands to one channel complete in arrival order. A host write that
@@ -287,11 +334,82 @@ wait at most one visit's window reads (a few cycles). The two ports share one
 host request to the code memory, granted round robin, and a write is
 answered only after the memory has acknowledged it.
 
+Search jobs
+^^^^^^^^^^^
+
+A client stages a job in JOB_CODE to JOB_FLAGS and writes JOB_SUBMIT. The
+staging registers keep their values, so a job that differs in one field needs
+only that write before the next submit. A staging write with reserved bits set
+gets SLVERR and leaves the register as it was.
+
+=============  =======  ================================================================
+register       bits     field
+=============  =======  ================================================================
+JOB_CODE       14:0     code base word, relative to the client's code partition
+JOB_CODE       29:16    code length ``L - 1`` in chips
+JOB_CODE       31       BOC(1,1) replica
+JOB_CODE_RATE  26:0     code rate in 2^-32 chip per raw sample
+JOB_PHASE      15:0     first code phase in decimated samples
+JOB_GRID       10:0     phases - 1
+JOB_GRID       18:11    step between phases in decimated samples, 1 to 255
+JOB_GRID       24:19    Doppler bins - 1, 0 to 40
+JOB_GRID       27:25    non-coherent sums - 1
+JOB_FREQ       31:0     centre Doppler in Hz, signed
+JOB_SPACING    15:0     bin spacing in Hz
+JOB_THRESHOLD  15:0     detection threshold, peak over grid mean, unsigned 12.4
+JOB_FLAGS      0        fine frequency
+JOB_FLAGS      1        reuse the snapshot
+JOB_FLAGS      2        hand over a detection to a channel
+JOB_FLAGS      10:4     hand-over channel, relative to the client
+=============  =======  ================================================================
+
+Bits 15 and 30 of JOB_CODE, 31:27 of JOB_CODE_RATE, 31:16 of JOB_PHASE,
+JOB_SPACING and JOB_THRESHOLD, 31:28 of JOB_GRID and 3 and 31:11 of JOB_FLAGS
+are reserved.
+
+A submit is refused by the port, with SLVERR and outcome 3, when the partition
+is not locked, the step is zero, there are more than 41 bins, the code does not
+lie inside the partition (``base + ceil(L / 32)`` above ALLOC_CODE), or the
+hand-over flag is set and the channel is not below ALLOC_CHAN. Otherwise the
+port converts the code base and the hand-over channel to global numbers (the
+channel field is zero when the hand-over flag is clear) and sends the job to
+the search engine. The write response waits for the engine's answer: OKAY when
+the job was queued, SLVERR when the client's queue is full.
+
+A JOB_CANCEL write names a queue slot in bits 2:0. It is refused with outcome
+3 before the lock or when bits 31:3 are not zero. Otherwise the engine removes
+the job from that slot or stops it, and answers OKAY, or SLVERR when the slot
+holds no job of the client.
+
+SEARCH_STATUS holds the outcome of the client's last submit or cancel in bits
+1:0, the slot of its last accepted job in bits 6:4 (a cancel leaves them as
+they are) and the engine's occupied slots of the client in bits 15:8, live.
+
+=======  ============  ===========================================================
+outcome  name          meaning
+=======  ============  ===========================================================
+0        accepted      the job was queued, or the cancel found its job
+1        queue full    all eight slots of the client hold a job
+2        no such job   the cancelled slot holds no job of the client
+3        refused       refused by the port's checks, or not locked
+=======  ============  ===========================================================
+
+Both ports share one request lane to the search engine. It is granted round
+robin and carries one request at a time, so submits of the two clients that
+meet are served in either order, each with its own answer. Within one port
+accesses run one at a time, so a submit always carries every staging write
+that was answered before it.
+
+For example, client 1 with ALLOC_CODE 4096 may submit a 1,023-chip code at
+base 4064, which ends exactly at the partition end, but a base of 4065 is
+refused with outcome 3. With ``code_split`` 28672, the engine sees base 32736.
+
 Records
 -------
 
 Every record is 64 bytes, written as one burst to the owner's ring at
-``RING_BASE + 64 (RING_WRPTR mod 2^RING_SIZE)``. A record is a 512-bit
+``RING_BASE + 64 (issue mod 2^RING_SIZE)``, where the issue pointer of
+`Rings`_ counts the records sent. A record is a 512-bit
 little-endian vector: beat ``k`` carries bits ``64k + 63 .. 64k``. Bits 3:0
 hold the type and bit 4 is the gap flag, set on the first record written after
 one or more of the client's records were dropped. Bits not listed in a
@@ -307,7 +425,9 @@ type  record
 5     event
 ====  ==============
 
-Raw dump (type 3), written for each dump of a channel with TRACK[8] set:
+Raw dump (type 3), written for each dump of a channel with TRACK[8] set. The
+header carries the full epoch count and the number of epochs that a span
+skipped.
 
 ==========  ==================================================================
 bits        field
@@ -317,67 +437,193 @@ bits        field
 5           invalid
 6           saturated
 7           span
-8           reserved, zero
+8           part, 0 for the first record of a dump and 1 for the second
 11:9        ``N``
 18:12       channel, relative to the client
 22:19       generation
-31:23       epoch count bits 8:0
-32 + 48 j   correlator ``j`` I, 24 bits, then Q, 24 bits, for ``j`` = 0 to 9
+23          pilot channel, the record carries the data arm
+63:32       epoch count
+79:64       epochs skipped by a span, zero otherwise
+80 + 48 k   slot ``k``, for ``k`` = 0 to 8: I, 24 bits, then Q, 24 bits
 ==========  ==================================================================
 
-Correlators 0 to 8 are taps -4 to +4 quarter chip and correlator 9 is the data
-arm. Taps outside ``4 - N .. 4 + N`` are zero. The skipped-epoch count of a
-span dump is not carried, so software that needs it compares epoch counts.
+Slot ``k`` holds tap ``k - N`` quarter chip for ``k`` = 0 to ``2N``. For a
+pilot channel the data arm follows in slot ``2N + 1``. At ``N = 4`` the nine
+taps fill the record, so a pilot channel's dump writes a second record with
+the same header, bit 8 set and the data arm in slot 0. Unused slots are zero.
+The two records are handled one by one, so a drop can take either of them and
+the next record then carries the gap flag.
 
-Event (type 5), written to both clients:
+For example, a pilot channel at ``N = 3`` has taps -3 to +3 in slots 0 to 6
+and the data arm in slot 7, and a data-only channel at ``N = 2`` has taps -2
+to +2 in slots 0 to 4. The epoch count and the skipped count are the dump's
+own, as :doc:`engine` defines them.
+
+Tracking (type 2), made by the loop engine as :doc:`loop` describes. The port
+only sets the gap flag.
+
+==========  ==================================================================
+bits        field
+==========  ==================================================================
+3:0         type, 2
+4           gap
+5           invalid interval
+6           saturated
+7           phase lock
+8           closed loop
+11:9        ``N``
+18:12       channel, relative to the client
+22:19       generation
+26:23       code discriminator case, 1 to 10
+27          ``freq_valid``
+28          first interval after a seed
+29          C/N0 valid
+63:32       ``epoch`` of the interval
+95:64       prompt I
+127:96      prompt Q
+159:128     data-arm I
+191:160     data-arm Q
+207:192     ``code_err``, 2^-12 chip
+223:208     ``phase_err``, 2^-16 cycle
+239:224     ``freq_err``, 2^-16 cycle per interval
+255:240     C/N0, 2^-8 dB-Hz
+287:256     ``peak_env``
+319:288     intervals out of lock
+367:320     carrier frequency word, commanded (the engine's for an invalid interval)
+415:384     code rate, commanded (the engine's for an invalid interval)
+455:416     sample counter when the update finished
+==========  ==================================================================
+
+Search result (type 4), made by the search engine as :doc:`search` describes,
+one per job. The port reads bit 6 for causes 6 and 7 and sets only the gap
+flag.
+
+==========  ====================================================================
+bits        field
+==========  ====================================================================
+3:0         type, 4
+4           gap
+5           detected
+6           cancelled
+7           invalid snapshot (cut during capture)
+10:8        queue slot
+11          hand-over requested
+12          hand-over attempted (commands were issued)
+13          fine frequency valid
+14          the job captured a new snapshot
+22:16       hand-over channel, relative to the client
+26:24       outcome (``admit_e``) of the refused hand-over step, 0 when none was refused
+31:28       refused or first step not issued (0 to 14), 15 when the hand-over completed or was not attempted
+63:32       grid peak
+111:64      grid sum
+138:128     peak phase index
+149:144     peak bin index
+191:160     refined code phase, 2^-8 decimated samples, signed
+223:192     refined Doppler, 2^-8 Hz, signed
+255:224     fine frequency, 2^-8 Hz, signed (zero unless bit 13)
+295:256     raw sample index of the snapshot's first sample
+303:296     capture number
+351:320     start block
+365:352     initial chip
+415:384     initial code fraction
+463:416     carrier word, signed
+511:480     code rate
+==========  ====================================================================
+
+Event (type 5). Kinds 1 to 4 come from the ingest and go to both clients.
+Kind 5 comes from the loop engine and goes to the channel's owner.
 
 ==========  ==================================================================
 bits        field
 ==========  ==================================================================
 3:0         type, 5
 4           gap
-11:8        kind: 1 ingest gap, 2 front-end restart, 3 time-base break, 4 ring overrun
-63:32       count of missing samples (kind 1 and 3, zero otherwise)
-103:64      sample index at which the event took effect
+11:8        kind: 1 ingest gap, 2 front-end restart, 3 time-base break, 4 ring
+            overrun, 5 loss of lock
+18:12       channel, relative to the client (kind 5, zero otherwise)
+22:19       generation (kind 5, zero otherwise)
+63:32       count of missing samples (kind 1 and 3), intervals out of lock
+            (kind 5), zero otherwise
+103:64      sample index at which the event took effect, or when the loss of
+            lock was reported
 ==========  ==================================================================
+
+Record intake
+^^^^^^^^^^^^^
+
+Records come from four sources: ingest events (to both clients), raw dumps,
+tracking and loss-of-lock records of the loop engine, and search results. Each
+source has a one-record slot, and ingest events have one per client. The loop
+and search engines hand over whole records with a valid and ready handshake
+(``trk_rec_*`` and ``srch_rec_*`` of ``sx_port``), leave bit 4 zero and name the
+client in ``record_t.client``. Their ready is high while their slot is empty,
+so it never waits for the bus. It is low in core reset and rises one cycle
+after it.
+
+In every cycle at most one slot of each client moves into the client's record
+FIFO. An event and a dump move in the order they arrived, the event first when
+both came in one cycle. A tracking record moves when no event or dump of the
+client is waiting, and a search record when no tracking record moves either.
+Records of one source therefore keep their order, and a tracking or search
+record can be overtaken by dumps and events that arrive while it waits. The
+FIFO takes one record every eight cycles, so with dumps at least 32 cycles
+apart an engine record waits at most about 40 cycles.
+
+The FIFO of each client holds 16 records in a register-file macro. A record
+that moves while the FIFO is full, or while the ring is disabled or halted, is
+dropped. A dump that finds the dump slot still occupied and an event that finds
+its slot occupied are dropped as well, and a dropped pair of raw dump records
+counts twice. Every drop is counted in RING_DROPS and raises cause 2, and the
+next record of the client carries the gap flag.
 
 Rings
 ^^^^^
 
-Each client's records pass through its own eight-record FIFO. Records of one
-client are written in the order they were made, and an event made in the
-same cycle as a dump comes first. When a record reaches the head of the FIFO
-and no burst of the client is outstanding, it is taken. A taken record is
-dropped if the ring is disabled or halted, or if ``RING_WRPTR - RING_RDPTR``
-(unsigned, 32 bits) is at least ``2^RING_SIZE``, and written otherwise. The ring write
-pointer advances only after the burst's OKAY response, so software never
-reads a record that is not in memory. The take uses pointer and ring register
-values that are at least two cycles old, and it waits two cycles after any of
-them changes, so a RING_RDPTR write is honoured by every take that starts
-three or more cycles after it.
+The manager takes the record at the head of a client's FIFO when its burst
+path is free. A taken record is dropped if the ring is disabled or halted, or
+if ``issue - RING_RDPTR`` (unsigned, 32 bits) is at least ``2^RING_SIZE``.
+Otherwise it is written to ``RING_BASE + 64 (issue mod 2^RING_SIZE)`` and the
+issue pointer advances. The issue pointer counts records sent, including those
+still waiting for their response, so a record in flight is never overwritten.
+Each client has 16 credits, one per burst outstanding. The manager writes one
+burst at a time and chooses by weighted round robin among the clients that
+hold a record and a free credit.
 
-A record is also dropped when it is made while the ring is disabled or
-halted, or while the FIFO is full. Every drop is counted in RING_DROPS, and
-the next record written carries the gap flag. An error response halts the
-ring (RING_CTRL[1]), raises cause 1 and counts the record as dropped, because
-it is not written again. Writing 1 to RING_CTRL[1] restarts the ring, and a
-halt in the same cycle wins. RING_BASE and RING_SIZE are read when a record
-is taken, so software changes them only while the ring is disabled and its
-last burst has been answered.
+The responses of one client return in order, because its bursts share one
+AWID. Each OKAY advances RING_WRPTR by one, so software never reads a record
+that is not in memory. The first error response halts the ring (RING_CTRL[1]),
+raises cause 1 and counts its record as dropped. No burst of the client is
+granted in that cycle or later, and the responses of bursts already
+outstanding advance nothing and count their records as dropped too. Writing 1
+to RING_CTRL[1] requests a restart. It takes effect once the last outstanding
+response of the client has returned, and RING_CTRL[1] reads 1 until then. The
+restart sets the issue pointer back to RING_WRPTR, so the slots of the lost
+records are written again, and the next record written carries the gap flag.
+A halt in the cycle of a restart request wins.
+
+The take uses pointer and ring register values that are at least two cycles
+old, and it waits two cycles after any of them changes, so a RING_RDPTR write
+is honoured by every take that starts three or more cycles after it. RING_BASE
+and RING_SIZE are read when a record is taken, so software changes them only
+while the ring is disabled and RING_WRPTR has stopped moving. The record cause
+compares RING_WRPTR with RING_RDPTR, not the issue pointer.
 
 A ring can be enabled only inside its client's memory window, described
 below.
 
 For example, records 0 to 3 of an eight-record ring (``RING_SIZE = 3``) go
 to ``RING_BASE`` plus 0, 64, 128 and 192, and software that has read all four
-writes 4 to RING_RDPTR. With eight records unread the ring is full, so the
-next record is dropped and the one written after it has its gap flag set.
+writes 4 to RING_RDPTR. With RING_WRPTR at 5, three bursts outstanding and
+RING_RDPTR at 0, the issue pointer is 8 and the ring is full, so the next
+record is dropped and the one written after it has its gap flag set.
 
-The manager shares bursts between the clients by weighted round robin with
-the weights of PART_BUS_W (0 counts as 1). While both clients have records
-waiting, client ``c`` gets ``W_c`` of every ``W_0 + W_1`` bursts. The client
-whose turn it is keeps it while it waits for its own response, and a client
-with nothing waiting passes the turn.
+While both clients have records waiting and credits free, client ``c`` gets
+``W_c`` of every ``W_0 + W_1`` bursts, with the weights of PART_BUS_W (0
+counts as 1). A client that has used its 16 credits or has nothing waiting
+passes its turn. Each burst takes about 12 cycles of the manager, and 16
+credits sustain one record per 32 cycles per client at a write-response
+latency of 500 cycles, which covers a round in which every channel dumps (95
+records in 3,420 cycles).
 
 Memory windows
 ^^^^^^^^^^^^^^
@@ -415,3 +661,32 @@ For example, with client 1's window set to 0x2000_0000 and 0x2100_0000, a
 ends exactly at LIMIT, but not at 0x20FF_0040. If client 1 enables its ring
 and then writes client 0's ring address to RING_BASE, it gets SLVERR and its
 ring stays where it was.
+
+Engine ports of the client ports
+--------------------------------
+
+Inside the block, ``sx_port`` meets the loop and search engines through the
+ports below, all on ``clk_i``. Global channel and code numbers are used on the
+search lane, client-relative ones in records.
+
+==================  ===  ==============================  ==========================================================
+port                dir  type                            description
+==================  ===  ==============================  ==========================================================
+trk_rec_valid_i     in   1                               a tracking or loss-of-lock record is offered
+trk_rec_ready_o     out  1                               the record slot takes it
+trk_rec_i           in   ``record_t``                    512-bit record and its client, bit 4 zero
+srch_rec_valid_i    in   1                               a search result record is offered
+srch_rec_ready_o    out  1                               the record slot takes it
+srch_rec_i          in   ``record_t``                    512-bit record and its client, bit 4 zero
+srch_req_valid_o    out  1                               a submit or cancel is offered, held until taken
+srch_req_ready_i    in   1                               the search engine takes it
+srch_req_o          out  ``srch_req_t``                  client, op, slot (cancel) and job with global numbers
+srch_rsp_valid_i    in   1                               the answer to the request taken last, one cycle
+srch_rsp_i          in   ``srch_rsp_t``                  ``job_status_e`` and the slot of an accepted job
+srch_queued_i       in   2 x 8                           slots of each client holding a queued or running job
+search_weight_o     out  2 x 8                           PART_SEARCH_W, fixed from the lock
+==================  ===  ==============================  ==========================================================
+
+The port sends the next search request only after the answer to the last one.
+A cancel carries zeros in its job fields, and a submit a zero slot.
+

@@ -28,8 +28,11 @@ bench             scope
 ``corr_prep``     the engine's preparation stage (span advance, commands, windows)
 ``sched``         ``sx_sched``; the bench plays the engine and checks admission,
                   rounds, command numbers and generations
-``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
-                  and the AXI4 manager under backpressure
+``port``          ``sx_port``; register map, SLVERR cases, record formats, rings,
+                  search lane, engine record inputs and the AXI4 manager under
+                  backpressure and slow responses
+``regs_header``   every constant of ``sw/include/sx_regs.h`` against the RTL
+                  packages, through DPI-C
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,

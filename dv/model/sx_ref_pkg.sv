@@ -148,23 +148,47 @@ package sx_ref_pkg;
       d = value;
     endfunction
 
+    // Raw dump record of the interface page: header with the full epoch and
+    // skipped count, then the 2N + 1 reported taps from slot 0 and, for a
+    // pilot channel below N = 4, the data arm after them
     function bit [RecordW-1:0] raw_record(bit gap, bit overrun, chan_t rel_chan);
       bit [RecordW-1:0] rec;
+      int n = int'(d.taps_n);
       rec = '0;
       rec[3:0] = RecRawDump;
       rec[4] = gap;
       rec[5] = d.invalid;
       rec[6] = d.saturated;
       rec[7] = d.span;
-      rec[8] = overrun;
       rec[11:9] = d.taps_n;
       rec[18:12] = rel_chan;
       rec[22:19] = d.gen;
-      rec[31:23] = d.epoch[8:0];
-      for (int j = 0; j < NumCorr; j++) begin
-        rec[32+48*j+:24] = d.corr[j].i;
-        rec[56+48*j+:24] = d.corr[j].q;
+      rec[23] = d.trk.pilot;
+      rec[63:32] = d.epoch;
+      rec[79:64] = d.skipped;
+      for (int k = 0; k <= 2 * n; k++) begin
+        rec[80+48*k+:24] = d.corr[4-n+k].i;
+        rec[104+48*k+:24] = d.corr[4-n+k].q;
       end
+      if (d.trk.pilot && n < 4) begin
+        rec[80+48*(2*n+1)+:24] = d.corr[DataArm].i;
+        rec[104+48*(2*n+1)+:24] = d.corr[DataArm].q;
+      end
+      return rec;
+    endfunction
+
+    // A pilot channel at N = 4 sends its data arm in a second record
+    function bit has_second_record();
+      return d.trk.pilot && d.taps_n == 3'd4;
+    endfunction
+
+    function bit [RecordW-1:0] raw_second_record(chan_t rel_chan);
+      bit [RecordW-1:0] rec;
+      rec = '0;
+      rec[79:0] = raw_record(1'b0, 1'b0, rel_chan) [79:0];
+      rec[8] = 1'b1;
+      rec[80+:24] = d.corr[DataArm].i;
+      rec[104+:24] = d.corr[DataArm].q;
       return rec;
     endfunction
 
@@ -303,6 +327,7 @@ package sx_ref_pkg;
       d.span = ep_span;
       d.skipped = 16'(ep_skipped);
       d.rec_raw = v.cfg.rec_raw;
+      d.trk.pilot = v.cfg.pilot;
       for (int j = 0; j < NumCorr; j++) begin
         if (j == DataArm || (j >= 4 - ep_taps && j <= 4 + ep_taps)) begin
           d.corr[j].i = AccW'(acc_i[j]);

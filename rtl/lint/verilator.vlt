@@ -24,13 +24,7 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'loop_rec_ready'*
 // Package constants also serve the testbenches and the C header check, so
 // some have no user in the RTL.
 lint_off -rule UNUSEDPARAM -file "rtl/common/sx_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "rtl/port/sx_port_pkg.sv"
 
 // AXI4-Lite protection bits carry nothing this block checks.
 lint_off -rule UNUSEDSIGNAL -file "rtl/port/sx_port.sv" -match "*s_a?prot_i*"
-
-// The raw dump record has no room for the skipped count or the upper epoch
-// bits, so the formatter reads only part of the dump.
-lint_off -rule UNUSEDSIGNAL -file "rtl/port/sx_port_rec.sv" -match "*'dump'*"
-
-// The record FIFO's ready already says full, so its count is left open.
-lint_off -rule PINCONNECTEMPTY -file "rtl/port/sx_port_rec.sv" -match "*count_o*"

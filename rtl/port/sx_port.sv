@@ -322,9 +322,12 @@ module sx_port
   // Records
   logic [NumClients-1:0] accept;
   logic [NumClients-1:0] head_valid;
-  logic [NumClients-1:0][RecordW-1:0] head_data;
+  logic [NumClients-1:0] head_read;
+  logic [BeatW-1:0] head_beat;
+  logic [NumClients-1:0][AxiDataW-1:0] head_rdata;
   logic [NumClients-1:0] head_pop;
   logic [NumClients-1:0] late_drop;
+  logic [NumClients-1:0] lost;
   logic [NumClients-1:0] drop;
   logic [NumClients-1:0] halt_irq;
   logic [NumClients-1:0] threshold_irq;
@@ -345,9 +348,12 @@ module sx_port
       .srch_i      (srch_rec_i),
       .accept_i    (accept),
       .head_valid_o(head_valid),
-      .head_data_o (head_data),
+      .rd_en_i     (head_read),
+      .rd_beat_i   (head_beat),
+      .rd_data_o   (head_rdata),
       .head_pop_i  (head_pop),
       .late_drop_i (late_drop),
+      .lost_i      (lost),
       .drop_o      (drop),
       .drops_o     (drops)
   );
@@ -360,10 +366,13 @@ module sx_port
       .halt_clear_i   (halt_clear),
       .weight_i       (part_q.bus_weight),
       .head_valid_i   (head_valid),
-      .head_data_i    (head_data),
+      .rd_en_o        (head_read),
+      .rd_beat_o      (head_beat),
+      .rd_data_i      (head_rdata),
       .head_pop_o     (head_pop),
       .accept_o       (accept),
       .late_drop_o    (late_drop),
+      .lost_o         (lost),
       .wrptr_o        (wrptr),
       .halted_o       (halted),
       .halt_irq_o     (halt_irq),

@@ -1,7 +1,10 @@
-// AXI4 write manager for the record rings. Each record at a FIFO head is either
-// dropped (ring off, halted or full) or written as one 64-byte burst, and the
-// clients share the bursts by weighted round robin. Each client has at most one
-// burst outstanding, and its write pointer advances on the OKAY response.
+// AXI4 write manager for the record rings. The record at each FIFO head is
+// either dropped (ring off, halted or full) or written as one 64-byte burst,
+// and the clients share the bursts by weighted round robin among those that
+// hold a free credit. Each client keeps up to 16 bursts outstanding under its
+// own AWID, so its responses return in order and its write pointer advances
+// on each OKAY. An error halts the ring, and the responses still outstanding
+// then advance nothing.
 
 `include "sx_assert.svh"
 
@@ -17,12 +20,15 @@ module sx_port_axi
     input logic      [NumClients-1:0]              halt_clear_i,
     input logic      [NumClients-1:0][WeightW-1:0] weight_i,
 
-    input  logic [NumClients-1:0]              head_valid_i,
-    input  logic [NumClients-1:0][RecordW-1:0] head_data_i,
-    output logic [NumClients-1:0]              head_pop_o,
+    input  logic [NumClients-1:0]               head_valid_i,
+    output logic [NumClients-1:0]               rd_en_o,
+    output logic [     BeatW-1:0]               rd_beat_o,
+    input  logic [NumClients-1:0][AxiDataW-1:0] rd_data_i,
+    output logic [NumClients-1:0]               head_pop_o,
 
     output logic [NumClients-1:0]               accept_o,
     output logic [NumClients-1:0]               late_drop_o,
+    output logic [NumClients-1:0]               lost_o,
     output logic [NumClients-1:0][RingPtrW-1:0] wrptr_o,
     output logic [NumClients-1:0]               halted_o,
     output logic [NumClients-1:0]               halt_irq_o,
@@ -50,28 +56,34 @@ module sx_port_axi
     input  logic [           1:0] m_bresp_i
 );
 
-  localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam logic [BeatW-1:0] LastBeat = BeatW'(RecordBeats - 1);
   localparam int unsigned SettleCycles = 2;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiableBufferable = 4'b0011;
+  localparam logic [CreditW-1:0] AllCredits = CreditW'(MaxOutstanding);
+  localparam int unsigned BeatBufferDepth = 4;
+  localparam int unsigned BeatCountW = $clog2(BeatBufferDepth + 1);
 
-  // Ring position, two pipeline stages behind the pointers
+  function automatic logic [RingPtrW-1:0] low_mask(logic [RingSizeW-1:0] size);
+    return ~({RingPtrW{1'b1}} << size);
+  endfunction
+
+  // Ring position per client. The issue pointer counts bursts sent, the write
+  // pointer those answered OKAY in order.
   logic [NumClients-1:0][RingPtrW-1:0] wrptr_q;
+  logic [NumClients-1:0][RingPtrW-1:0] issue_q;
+  logic [NumClients-1:0][CreditW-1:0] outstanding_q;
   logic [NumClients-1:0] halted_q;
-  logic [NumClients-1:0] outstanding_q;
+  logic [NumClients-1:0] restart_q;
   logic [NumClients-1:0] gap_take_q;
   logic [NumClients-1:0] threshold_pending_q;
   logic [NumClients-1:0][RingPtrW-1:0] occupancy_q;
+  logic [NumClients-1:0][RingPtrW-1:0] in_use_q;
   logic [NumClients-1:0][AxiAddrW-1:0] slot_addr_q;
   logic [NumClients-1:0] full_q;
   logic [NumClients-1:0] above_threshold_q;
   logic [NumClients-1:0][SettleCycles-1:0] stale_q;
   logic [NumClients-1:0] settled;
-
-  function automatic logic [RingPtrW-1:0] low_mask(logic [RingSizeW-1:0] size);
-    return ~({RingPtrW{1'b1}} << size);
-  endfunction
 
   // Response channel
   logic bready_q;
@@ -80,37 +92,43 @@ module sx_port_axi
   logic [NumClients-1:0] b_client;
   logic [NumClients-1:0] advance;
   logic [NumClients-1:0] error_halt;
+  logic [NumClients-1:0] lost;
+  logic [NumClients-1:0] resume;
 
   assign b_take = m_bvalid_i && bready_q;
   assign b_okay = m_bresp_i == RespOkay;
+
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       b_client[c] = b_take && m_bid_i == AxiIdW'(c);
-      advance[c] = b_client[c] && b_okay;
-      error_halt[c] = b_client[c] && !b_okay;
+      advance[c] = b_client[c] && b_okay && !halted_q[c];
+      error_halt[c] = b_client[c] && !b_okay && !halted_q[c];
+      lost[c] = b_client[c] && (!b_okay || halted_q[c]);
+      resume[c] = halted_q[c] && restart_q[c] && outstanding_q[c] == '0;
     end
   end
 
   // Take or drop the record at each FIFO head
+  logic busy_q;
+  logic active_q;
   logic [NumClients-1:0] eligible;
   logic [NumClients-1:0] ring_ok;
   logic [NumClients-1:0] candidate;
   logic [NumClients-1:0] drop_take;
 
+  // A burst is never granted in the cycle of an error response, so no burst
+  // leaves after the one that failed.
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       settled[c]   = stale_q[c] == '0;
-      eligible[c]  = head_valid_i[c] && !outstanding_q[c] && settled[c];
-      ring_ok[c]   = ring_i[c].enable && !halted_q[c] && !full_q[c];
-      candidate[c] = eligible[c] && ring_ok[c];
+      eligible[c]  = head_valid_i[c] && settled[c] && !(busy_q && active_q == c[0]);
+      ring_ok[c]   = ring_i[c].enable && !halted_q[c] && !full_q[c] && !error_halt[c];
+      candidate[c] = eligible[c] && ring_ok[c] && outstanding_q[c] != AllCredits;
       drop_take[c] = eligible[c] && !ring_ok[c];
     end
   end
 
-  // Weighted round robin over bursts. The turn holder keeps its turn while its
-  // previous burst waits for the response, otherwise one outstanding burst per
-  // client would turn any weights into plain alternation.
-  logic idle_q;
+  // Weighted round robin among clients with a record and a free credit
   logic turn_q, turn_d;
   logic [WeightW-1:0] used_q, used_d;
   logic grant_valid;
@@ -122,9 +140,9 @@ module sx_port_axi
   always_comb begin
     grant_valid  = 1'b0;
     grant_client = turn_q;
-    if (idle_q) begin
-      if (head_valid_i[turn_q]) begin
-        grant_valid = candidate[turn_q];
+    if (!busy_q) begin
+      if (candidate[turn_q]) begin
+        grant_valid = 1'b1;
       end else if (candidate[!turn_q]) begin
         grant_valid  = 1'b1;
         grant_client = !turn_q;
@@ -150,67 +168,105 @@ module sx_port_axi
     end
   end
 
-  // Burst datapath
-  logic active_q;
-  logic awvalid_q;
-  logic [AxiAddrW-1:0] awaddr_q;
-  logic wvalid_q;
-  logic [AxiDataW-1:0] wdata_q;
-  logic [BeatW-1:0] beat_q;
+  // Beat fetch from the FIFO into a small buffer ahead of the W channel
+  logic fetching_q;
+  logic [BeatW-1:0] fetch_beat_q;
+  logic fetch_valid_q;
+  logic fetch_last_q;
+  logic fetch_first_q;
   logic burst_gap_q;
+  logic fetch;
+  logic beat_ready;
+  logic [BeatCountW-1:0] buffer_count;
+  logic buffer_valid;
+  logic [AxiDataW:0] buffer_out;
+  logic [AxiDataW-1:0] fetched;
+
+  assign fetch = fetching_q && 32'(buffer_count) + 32'(fetch_valid_q) < BeatBufferDepth;
+
+  always_comb begin
+    fetched = rd_data_i[active_q];
+    if (fetch_first_q) begin
+      fetched[RecGapBit] = fetched[RecGapBit] || burst_gap_q;
+    end
+  end
+
+  sx_fifo #(
+      .Width(AxiDataW + 1),
+      .Depth(BeatBufferDepth)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (fetch_valid_q),
+      .in_ready_o (beat_ready),
+      .in_data_i  ({fetch_last_q, fetched}),
+      .out_valid_o(buffer_valid),
+      .out_ready_i(m_wready_i && m_wvalid_o),
+      .out_data_o (buffer_out),
+      .count_o    (buffer_count)
+  );
+
+  // Burst sequence
+  logic awvalid_q;
+  logic aw_done_q;
+  logic [AxiAddrW-1:0] awaddr_q;
   logic aw_take;
   logic w_take;
   logic last_take;
-  logic [RecordW-1:0] burst_record;
-  logic [BeatW-1:0] next_beat;
-  logic [AxiDataW-1:0] next_wdata;
 
   assign aw_take = awvalid_q && m_awready_i;
-  assign w_take = wvalid_q && m_wready_i;
-  assign last_take = w_take && beat_q == LastBeat;
-  assign next_beat = aw_take ? '0 : beat_q + 1'b1;
-
-  always_comb begin
-    burst_record = head_data_i[active_q];
-    burst_record[RecGapBit] = burst_record[RecGapBit] || burst_gap_q;
-    next_wdata = burst_record[next_beat*AxiDataW+:AxiDataW];
-  end
+  assign w_take = m_wvalid_o && m_wready_i;
+  assign last_take = w_take && m_wlast_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      idle_q <= 1'b1;
+      busy_q <= 1'b0;
+      active_q <= 1'b0;
       turn_q <= 1'b0;
       used_q <= '0;
-      active_q <= 1'b0;
       awvalid_q <= 1'b0;
+      aw_done_q <= 1'b0;
       awaddr_q <= '0;
-      wvalid_q <= 1'b0;
-      wdata_q <= '0;
-      beat_q <= '0;
+      fetching_q <= 1'b0;
+      fetch_beat_q <= '0;
+      fetch_valid_q <= 1'b0;
+      fetch_last_q <= 1'b0;
+      fetch_first_q <= 1'b0;
       burst_gap_q <= 1'b0;
       bready_q <= 1'b0;
     end else begin
       bready_q <= 1'b1;
       turn_q   <= turn_d;
       used_q   <= used_d;
+
       if (grant_valid) begin
-        idle_q <= 1'b0;
+        busy_q <= 1'b1;
         active_q <= grant_client;
         awvalid_q <= 1'b1;
         awaddr_q <= slot_addr_q[grant_client];
+        fetching_q <= 1'b1;
+        fetch_beat_q <= '0;
         burst_gap_q <= gap_take_q[grant_client];
       end else if (last_take) begin
-        idle_q <= 1'b1;
+        busy_q <= 1'b0;
       end
+
       if (aw_take) begin
         awvalid_q <= 1'b0;
-        wvalid_q  <= 1'b1;
+        aw_done_q <= 1'b1;
       end else if (last_take) begin
-        wvalid_q <= 1'b0;
+        aw_done_q <= 1'b0;
       end
-      if (aw_take || w_take) begin
-        beat_q  <= next_beat;
-        wdata_q <= next_wdata;
+
+      fetch_valid_q <= fetch;
+      fetch_last_q  <= fetch && fetch_beat_q == LastBeat;
+      fetch_first_q <= fetch && fetch_beat_q == '0;
+      if (fetch) begin
+        fetch_beat_q <= fetch_beat_q + 1'b1;
+        if (fetch_beat_q == LastBeat) begin
+          fetching_q <= 1'b0;
+        end
       end
     end
   end
@@ -219,11 +275,14 @@ module sx_port_axi
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrptr_q <= '0;
-      halted_q <= '0;
+      issue_q <= '0;
       outstanding_q <= '0;
+      halted_q <= '0;
+      restart_q <= '0;
       gap_take_q <= '0;
       threshold_pending_q <= '0;
       occupancy_q <= '0;
+      in_use_q <= '0;
       slot_addr_q <= '0;
       full_q <= '0;
       above_threshold_q <= '0;
@@ -233,13 +292,27 @@ module sx_port_axi
         if (advance[c]) begin
           wrptr_q[c] <= wrptr_q[c] + 1'b1;
         end
-        halted_q[c] <= (halted_q[c] && !halt_clear_i[c]) || error_halt[c];
-        if (granted[c]) begin
-          outstanding_q[c] <= 1'b1;
-        end else if (b_client[c]) begin
-          outstanding_q[c] <= 1'b0;
+
+        if (resume[c]) begin
+          issue_q[c] <= wrptr_q[c];
+        end else if (granted[c]) begin
+          issue_q[c] <= issue_q[c] + 1'b1;
         end
-        if (drop_take[c] || error_halt[c]) begin
+
+        outstanding_q[c] <= outstanding_q[c] + CreditW'(granted[c]) - CreditW'(b_client[c]);
+
+        if (error_halt[c]) begin
+          halted_q[c] <= 1'b1;
+        end else if (resume[c]) begin
+          halted_q[c] <= 1'b0;
+        end
+        if (halt_clear_i[c] && halted_q[c]) begin
+          restart_q[c] <= 1'b1;
+        end else if (resume[c]) begin
+          restart_q[c] <= 1'b0;
+        end
+
+        if (drop_take[c] || lost[c]) begin
           gap_take_q[c] <= 1'b1;
         end else if (granted[c]) begin
           gap_take_q[c] <= 1'b0;
@@ -252,25 +325,31 @@ module sx_port_axi
         end
 
         occupancy_q[c] <= wrptr_q[c] - ring_i[c].rdptr;
+        in_use_q[c] <= issue_q[c] - ring_i[c].rdptr;
         slot_addr_q[c] <= {
-          ring_i[c].base + RingBaseW'(wrptr_q[c] & low_mask(ring_i[c].size)),
+          ring_i[c].base + RingBaseW'(issue_q[c] & low_mask(ring_i[c].size)),
           {RecordBytesLog2{1'b0}}
         };
-        full_q[c] <= (occupancy_q[c] & ~low_mask(ring_i[c].size)) != '0;
+        full_q[c] <= (in_use_q[c] & ~low_mask(ring_i[c].size)) != '0;
         above_threshold_q[c] <= occupancy_q[c] >= RingPtrW'(ring_i[c].threshold);
-        stale_q[c] <= {stale_q[c][SettleCycles-2:0], ring_write_i[c] || advance[c]};
+        stale_q[c] <= {
+          stale_q[c][SettleCycles-2:0], ring_write_i[c] || advance[c] || granted[c] || resume[c]
+        };
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      head_pop_o[c] = drop_take[c] || (last_take && active_q == c[0]);
+      rd_en_o[c] = fetch && active_q == c[0];
+      head_pop_o[c] = drop_take[c] || (fetch && fetch_beat_q == LastBeat && active_q == c[0]);
       threshold_irq_o[c] = threshold_pending_q[c] && settled[c] && above_threshold_q[c];
       accept_o[c] = ring_i[c].enable && !halted_q[c];
     end
   end
-  assign late_drop_o = drop_take | error_halt;
+  assign rd_beat_o = fetch_beat_q;
+  assign late_drop_o = drop_take;
+  assign lost_o = lost;
   assign wrptr_o = wrptr_q;
   assign halted_o = halted_q;
   assign halt_irq_o = error_halt;
@@ -285,10 +364,10 @@ module sx_port_axi
   assign m_awcache_o = CacheModifiableBufferable;
   assign m_awprot_o = 3'b000;
   assign m_awqos_o = 4'd0;
-  assign m_wvalid_o = wvalid_q;
-  assign m_wdata_o = wdata_q;
+  assign m_wvalid_o = buffer_valid && aw_done_q;
+  assign m_wdata_o = buffer_out[AxiDataW-1:0];
   assign m_wstrb_o = '1;
-  assign m_wlast_o = wvalid_q && beat_q == LastBeat;
+  assign m_wlast_o = buffer_out[AxiDataW];
   assign m_bready_o = bready_q;
 
   // Protocol and ring invariants
@@ -300,15 +379,21 @@ module sx_port_axi
                                  && $stable(m_bresp_i))
   `SX_ASSERT(WriteAfterAddress, m_wvalid_o |-> !m_awvalid_o)
   `SX_ASSERT(AddressAligned, m_awvalid_o |-> m_awaddr_o[RecordBytesLog2-1:0] == '0)
-  `SX_ASSERT(LastOnEighthBeat, m_wvalid_o && m_wlast_o |-> beat_q == LastBeat)
-  `SX_ASSERT(OneBurstPerClient, grant_valid |-> !outstanding_q[grant_client])
-  `SX_ASSERT(ResponseForOutstanding, b_take |-> outstanding_q[m_bid_i])
-  `SX_ASSERT(ResponseAfterLastBeat, b_take |-> idle_q || active_q != m_bid_i)
+  `SX_ASSERT(CreditAvailable, grant_valid |-> outstanding_q[grant_client] != AllCredits)
+  `SX_ASSERT(ResponseForOutstanding, b_take |-> outstanding_q[m_bid_i] != '0)
+  `SX_ASSERT(BeatBufferNeverOverflows, fetch_valid_q |-> 32'(buffer_count) < BeatBufferDepth)
   `SX_ASSERT(
-      PointersNeverPass,
-      grant_valid |-> {1'b0, occupancy_q[grant_client]} < ((RingPtrW + 1)'(1) << ring_i[grant_client].size))
-  `SX_ASSERT(HeadHeldDuringBurst, !idle_q |-> head_valid_i[active_q])
+      IssueNeverPassesReader,
+      grant_valid |-> {1'b0, in_use_q[grant_client]} < ((RingPtrW + 1)'(1) << ring_i[grant_client].size))
+  `SX_ASSERT(HeadHeldDuringBurst, fetching_q |-> head_valid_i[active_q])
+  `SX_ASSERT(BeatBufferReady, fetch_valid_q |-> beat_ready)
   `SX_ASSERT_KNOWN(ValidKnown, {m_awvalid_o, m_wvalid_o, m_bready_o})
   `SX_ASSERT_KNOWN(ResponseKnown, m_bvalid_i ? {m_bid_i, m_bresp_i} : '0)
+
+  // Issued bursts are either committed or outstanding while the ring runs
+  for (genvar c = 0; c < NumClients; c++) begin : g_check
+    `SX_ASSERT(IssueIsCommitPlusOutstanding,
+               !halted_q[c] |-> issue_q[c] - wrptr_q[c] == RingPtrW'(outstanding_q[c]))
+  end
 
 endmodule

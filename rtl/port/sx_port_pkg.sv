@@ -132,6 +132,10 @@ package sx_port_pkg;
   localparam int unsigned RingBaseW = AxiAddrW - RecordBytesLog2;
   localparam int unsigned RingEndW = RingBaseW + 1;
   localparam int unsigned ThresholdW = 16;
+  localparam int unsigned MaxOutstanding = 16;
+  localparam int unsigned CreditW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned BeatW = $clog2(RecordBeats);
+  localparam int unsigned RecordSlots = 16;
   localparam logic [ThresholdW-1:0] ThresholdReset = 16'd1;
 
   // Raw dump and event record fields
@@ -140,17 +144,27 @@ package sx_port_pkg;
   localparam int unsigned RawInvalidBit = 5;
   localparam int unsigned RawSaturatedBit = 6;
   localparam int unsigned RawSpanBit = 7;
+  localparam int unsigned RawPartBit = 8;
   localparam int unsigned RawTapsLsb = 9;
   localparam int unsigned RawChanLsb = 12;
   localparam int unsigned RawGenLsb = 19;
-  localparam int unsigned RawEpochLsb = 23;
-  localparam int unsigned RawEpochW = 9;
-  localparam int unsigned RawCorrLsb = 32;
+  localparam int unsigned RawPilotBit = 23;
+  localparam int unsigned RawEpochLsb = 32;
+  localparam int unsigned RawSkippedLsb = 64;
+  localparam int unsigned RawSkippedW = 16;
+  localparam int unsigned RawHeaderW = 80;
+  localparam int unsigned RawSlotLsb = RawHeaderW;
+  localparam int unsigned RawSlots = 9;
+  localparam int unsigned CorrW = $bits(corr_t);
   localparam int unsigned EventKindLsb = 8;
   localparam int unsigned EventCountLsb = 32;
   localparam int unsigned EventIndexLsb = 64;
   localparam logic [3:0] EventLossOfLock = 4'd5;
+  localparam int unsigned EventChanLsb = 12;
+  localparam int unsigned EventGenLsb = 19;
+  localparam int unsigned SearchDetectedBit = 5;
   localparam int unsigned SearchCancelledBit = 6;
+  localparam int unsigned SearchInvalidBit = 7;
 
   // Interrupt causes, bit positions of IRQ_STATUS and IRQ_ENABLE
   typedef enum logic [3:0] {

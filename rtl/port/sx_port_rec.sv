@@ -11,7 +11,7 @@ module sx_port_rec
   import sx_pkg::*;
   import sx_port_pkg::*;
 #(
-    parameter int unsigned Depth = 8
+    parameter int unsigned Depth = RecordSlots
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -31,32 +31,57 @@ module sx_port_rec
 
     input logic [NumClients-1:0] accept_i,
 
-    output logic [NumClients-1:0]              head_valid_o,
-    output logic [NumClients-1:0][RecordW-1:0] head_data_o,
-    input  logic [NumClients-1:0]              head_pop_i,
+    output logic [NumClients-1:0]               head_valid_o,
+    input  logic [NumClients-1:0]               rd_en_i,
+    input  logic [     BeatW-1:0]               rd_beat_i,
+    output logic [NumClients-1:0][AxiDataW-1:0] rd_data_o,
+    input  logic [NumClients-1:0]               head_pop_i,
 
     input  logic [NumClients-1:0]               late_drop_i,
+    input  logic [NumClients-1:0]               lost_i,
     output logic [NumClients-1:0]               drop_o,
     output logic [NumClients-1:0][RingPtrW-1:0] drops_o
 );
 
   localparam int unsigned DropIncW = 3;
 
-  // Record layouts
-  function automatic logic [RecordW-1:0] dump_record(dump_t dump, logic [ChanW-1:0] chan_split);
+  // Record layouts. The reported taps are packed from the first slot, and a
+  // pilot channel's data arm follows them, or goes to a second record at N = 4.
+  function automatic logic [RecordW-1:0] dump_record(logic [RawHeaderW-1:0] header,
+                                                     corr_t [NumCorr-1:0] corr,
+                                                     logic [TapsW-1:0] taps_n, logic pilot);
     logic [RecordW-1:0] record;
-    logic [  ChanW-1:0] chan;
-    chan = dump.client ? dump.chan - chan_split : dump.chan;
+    logic [RawSlots*CorrW-1:0] slots;
     record = '0;
-    record[RecTypeLsb+:4] = RecRawDump;
-    record[RawInvalidBit] = dump.invalid;
-    record[RawSaturatedBit] = dump.saturated;
-    record[RawSpanBit] = dump.span;
-    record[RawTapsLsb+:TapsW] = dump.taps_n;
-    record[RawChanLsb+:ChanW] = chan;
-    record[RawGenLsb+:GenW] = dump.gen;
-    record[RawEpochLsb+:RawEpochW] = dump.epoch[RawEpochW-1:0];
-    record[RecordW-1:RawCorrLsb] = dump.corr;
+    record[RawHeaderW-1:0] = header;
+
+    slots = '0;
+    case (taps_n)
+      TapsW'(2): begin
+        slots[0+:5*CorrW] = corr[6:2];
+        if (pilot) begin
+          slots[5*CorrW+:CorrW] = corr[DataArm];
+        end
+      end
+      TapsW'(3): begin
+        slots[0+:7*CorrW] = corr[7:1];
+        if (pilot) begin
+          slots[7*CorrW+:CorrW] = corr[DataArm];
+        end
+      end
+      default: slots = corr[NumTaps-1:0];
+    endcase
+    record[RawSlotLsb+:RawSlots*CorrW] = slots;
+    return record;
+  endfunction
+
+  function automatic logic [RecordW-1:0] dump_second_record(logic [RawHeaderW-1:0] header,
+                                                            corr_t data_arm);
+    logic [RecordW-1:0] record;
+    record = '0;
+    record[RawHeaderW-1:0] = header;
+    record[RawPartBit] = 1'b1;
+    record[RawSlotLsb+:CorrW] = data_arm;
     return record;
   endfunction
 
@@ -78,7 +103,10 @@ module sx_port_rec
   logic dump_pending_q;
   logic dump_client_q;
   logic dump_gap_q;
+  logic dump_two_q;
+  logic dump_part_q;
   logic [RecordW-1:0] dump_record_q;
+  corr_t dump_arm_q;
   logic [NumClients-1:0] event_pending_q;
   logic [NumClients-1:0] event_gap_q;
   ingest_event_t [NumClients-1:0] event_q;
@@ -92,7 +120,24 @@ module sx_port_rec
   logic [NumClients-1:0] load_gap_q, load_gap_d;
   logic [NumClients-1:0] push_gap_q, push_gap_d;
 
-  assign dump_in  = dump_valid_i && dump_i.rec_raw;
+  assign dump_in = dump_valid_i && dump_i.rec_raw;
+
+  // Raw dump header, with the channel relative to its client
+  logic [RawHeaderW-1:0] dump_header;
+
+  always_comb begin
+    dump_header = '0;
+    dump_header[RecTypeLsb+:4] = RecRawDump;
+    dump_header[RawInvalidBit] = dump_i.invalid;
+    dump_header[RawSaturatedBit] = dump_i.saturated;
+    dump_header[RawSpanBit] = dump_i.span;
+    dump_header[RawTapsLsb+:TapsW] = dump_i.taps_n;
+    dump_header[RawChanLsb+:ChanW] = dump_i.client ? dump_i.chan - chan_split_i : dump_i.chan;
+    dump_header[RawGenLsb+:GenW] = dump_i.gen;
+    dump_header[RawPilotBit] = dump_i.trk.pilot;
+    dump_header[RawEpochLsb+:EpochW] = dump_i.epoch;
+    dump_header[RawSkippedLsb+:RawSkippedW] = dump_i.skipped;
+  end
   assign event_in = evt_valid_i && evt_i.kind != EvtNone;
 
   // One slot leaves per client and cycle. An event and a dump leave in arrival
@@ -104,6 +149,7 @@ module sx_port_rec
   logic [NumClients-1:0] leave_srch;
   logic [NumClients-1:0] leave;
   logic [NumClients-1:0] fifo_ready;
+  logic [NumClients-1:0] fifo_space;
   logic [NumClients-1:0] fifo_write;
   logic [NumClients-1:0][RecordW-1:0] fifo_data;
   logic [NumClients-1:0] push_drop;
@@ -112,13 +158,13 @@ module sx_port_rec
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       dump_mine[c] = dump_pending_q && dump_client_q == c[0];
-      leave_dump[c] = dump_mine[c] && (!event_pending_q[c] || dump_older_q[c]);
-      leave_event[c] = event_pending_q[c] && !leave_dump[c];
-      leave_trk[c] = !event_pending_q[c] && !dump_mine[c] && trk_pending_q && trk_q.client == c[0];
-      leave_srch[c] = !event_pending_q[c] && !dump_mine[c] && !leave_trk[c] && srch_pending_q &&
+      leave_dump[c] = fifo_ready[c] && dump_mine[c] && (!event_pending_q[c] || dump_older_q[c]);
+      leave_event[c] = fifo_ready[c] && event_pending_q[c] && !leave_dump[c];
+      leave_trk[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && trk_pending_q && trk_q.client == c[0];
+      leave_srch[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && !leave_trk[c] && srch_pending_q &&
           srch_q.client == c[0];
       leave[c] = leave_event[c] || leave_dump[c] || leave_trk[c] || leave_srch[c];
-      fifo_write[c] = leave[c] && accept_i[c] && fifo_ready[c];
+      fifo_write[c] = leave[c] && accept_i[c] && fifo_space[c];
       push_drop[c] = leave[c] && !fifo_write[c];
       push_gap_d[c] = push_drop[c] || (push_gap_q[c] && !fifo_write[c]);
 
@@ -126,8 +172,9 @@ module sx_port_rec
         fifo_data[c] = event_record(event_q[c]);
         slot_gap[c]  = event_gap_q[c];
       end else if (leave_dump[c]) begin
-        fifo_data[c] = dump_record_q;
-        slot_gap[c]  = dump_gap_q;
+        fifo_data[c] = dump_part_q ? dump_second_record(dump_record_q[RawHeaderW-1:0], dump_arm_q) :
+            dump_record_q;
+        slot_gap[c] = dump_gap_q;
       end else if (leave_trk[c]) begin
         fifo_data[c] = trk_q.data;
         slot_gap[c]  = trk_gap_q;
@@ -156,6 +203,8 @@ module sx_port_rec
   // Arrivals. The engine sends dumps at least 32 cycles apart, so the dump slot
   // is free when a dump arrives, and a dump that finds it taken is dropped.
   logic dump_free;
+  logic dump_last;
+  logic dump_pair;
   logic dump_load;
   logic trk_take;
   logic srch_take;
@@ -167,7 +216,9 @@ module sx_port_rec
   logic gap_for_trk;
   logic gap_for_srch;
 
-  assign dump_free = !dump_pending_q || (|leave_dump);
+  assign dump_last = !dump_two_q || dump_part_q;
+  assign dump_free = !dump_pending_q || ((|leave_dump) && dump_last);
+  assign dump_pair = dump_i.trk.pilot && dump_i.taps_n == TapsW'(MaxTaps);
   assign dump_load = dump_in && dump_free;
   assign trk_take  = trk_valid_i && trk_ready_o;
   assign srch_take = srch_valid_i && srch_ready_o;
@@ -217,7 +268,7 @@ module sx_port_rec
     for (int c = 0; c < NumClients; c++) begin
       if (dump_load && dump_i.client == c[0]) begin
         dump_older_d[c] = 1'b0;
-      end else if (event_load[c] && dump_mine[c] && !leave_dump[c]) begin
+      end else if (event_load[c] && dump_mine[c] && !(leave_dump[c] && dump_last)) begin
         dump_older_d[c] = 1'b1;
       end else begin
         dump_older_d[c] = dump_older_q[c];
@@ -230,6 +281,8 @@ module sx_port_rec
       dump_pending_q <= 1'b0;
       dump_client_q <= 1'b0;
       dump_gap_q <= 1'b0;
+      dump_two_q <= 1'b0;
+      dump_part_q <= 1'b0;
       event_pending_q <= '0;
       event_gap_q <= '0;
       trk_pending_q <= 1'b0;
@@ -248,6 +301,11 @@ module sx_port_rec
         dump_pending_q <= 1'b1;
         dump_client_q <= dump_i.client;
         dump_gap_q <= gap_for_dump;
+        dump_two_q <= dump_pair;
+        dump_part_q <= 1'b0;
+      end else if ((|leave_dump) && dump_two_q && !dump_part_q) begin
+        dump_part_q <= 1'b1;
+        dump_gap_q  <= 1'b0;
       end else if (|leave_dump) begin
         dump_pending_q <= 1'b0;
       end
@@ -280,7 +338,8 @@ module sx_port_rec
   // Slot payloads need no reset, their pending flags guard them
   always_ff @(posedge clk_i) begin
     if (dump_load) begin
-      dump_record_q <= dump_record(dump_i, chan_split_i);
+      dump_record_q <= dump_record(dump_header, dump_i.corr, dump_i.taps_n, dump_i.trk.pilot);
+      dump_arm_q <= dump_i.corr[DataArm];
     end
     for (int c = 0; c < NumClients; c++) begin
       if (event_load[c]) begin
@@ -296,23 +355,28 @@ module sx_port_rec
   end
 
 
-  // Record FIFOs
+  // Record FIFOs. A record waits for the holding register of its client's
+  // FIFO, and is dropped only when the FIFO has no free slot.
   for (genvar c = 0; c < NumClients; c++) begin : g_fifo
-    sx_fifo #(
-        .Width(RecordW),
+    logic hold_ready;
+
+    sx_port_fifo #(
         .Depth(Depth)
     ) u_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (fifo_write[c]),
-        .in_ready_o (fifo_ready[c]),
-        .in_data_i  (fifo_data[c]),
-        .out_valid_o(head_valid_o[c]),
-        .out_ready_i(head_pop_i[c]),
-        .out_data_o (head_data_o[c]),
-        .count_o    ()
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .in_valid_i  (fifo_write[c]),
+        .in_ready_o  (hold_ready),
+        .space_o     (fifo_space[c]),
+        .in_data_i   (fifo_data[c]),
+        .head_valid_o(head_valid_o[c]),
+        .rd_en_i     (rd_en_i[c]),
+        .rd_beat_i   (rd_beat_i),
+        .rd_data_o   (rd_data_o[c]),
+        .pop_i       (head_pop_i[c])
     );
+
+    assign fifo_ready[c] = hold_ready || !fifo_space[c] || !accept_i[c];
   end
 
   // Drop counters
@@ -323,7 +387,8 @@ module sx_port_rec
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       drop_inc_d[c] = DropIncW'(event_drop[c]) + DropIncW'(dump_drop[c]) +
-          DropIncW'(push_drop[c]) + DropIncW'(late_drop_i[c]);
+          DropIncW'(dump_drop[c] && dump_pair) +
+          DropIncW'(push_drop[c]) + DropIncW'(late_drop_i[c]) + DropIncW'(lost_i[c]);
       drops_sum[c] = {1'b0, drops_q[c]} + (RingPtrW + 1)'(drop_inc_q[c]);
     end
   end
@@ -370,5 +435,8 @@ module sx_port_rec
   `SX_ASSERT(TrackingGapClear, trk_valid_i |-> !trk_i.data[RecGapBit])
   `SX_ASSERT(SearchGapClear, srch_valid_i |-> !srch_i.data[RecGapBit])
   `SX_ASSERT_KNOWN(EventKindKnown, evt_valid_i ? evt_i.kind : EvtNone)
+  `SX_ASSERT_KNOWN(DumpKnown, dump_valid_i ? dump_i : '0)
+  `SX_ASSERT(DumpTapsInRange,
+             dump_valid_i |-> dump_i.taps_n >= TapsW'(MinTaps) && dump_i.taps_n <= TapsW'(MaxTaps))
 
 endmodule

@@ -78,11 +78,6 @@ module sx_port_regs
 );
 
   localparam logic [LiteDataW/8-1:0] FullStrobe = '1;
-  localparam logic [ChanW:0] AllChannels = 8'(NumChannels);
-  localparam logic [CodeAddrW:0] AllWords = 16'(CodeWords);
-  localparam int unsigned WordSelW = $clog2(NumChannels / LiteDataW);
-  localparam int unsigned ChipsPerWordLog2 = $clog2(CodeWordW);
-  localparam int unsigned LiteWordLog2 = $clog2(LiteDataW);
 
   // Held requests
   lite_state_e state_q, state_d;
@@ -114,7 +109,7 @@ module sx_port_regs
   logic [LiteDataW-1:0] wdata_q;
   logic strobe_ok_q;
 
-  // Ownership, fixed once the partition is locked
+  // Ownership and decode of the current access
   logic locked;
   logic [ChanW:0] owned_chan_q;
   logic [ChanW-1:0] chan_offset_q;
@@ -124,46 +119,6 @@ module sx_port_regs
   logic [QuarterW-1:0] own_quota_q;
   logic [RingBaseW-1:0] own_mem_base_q;
   logic [RingBaseW-1:0] own_mem_limit_q;
-  logic [ChanW:0] chan_split_clamped;
-  logic [CodeAddrW:0] code_split_clamped;
-
-  assign locked = part_i.part.locked;
-  assign chan_split_clamped = part_i.part.chan_split > AllChannels ? AllChannels :
-      part_i.part.chan_split;
-  assign code_split_clamped = part_i.part.code_split > AllWords ? AllWords : part_i.part.code_split;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owned_chan_q  <= '0;
-      chan_offset_q <= '0;
-      owned_code_q  <= '0;
-      code_offset_q <= '0;
-      own_mask_q    <= '0;
-      own_quota_q   <= '0;
-      own_mem_base_q <= '0;
-      own_mem_limit_q <= '0;
-    end else if (Client == 1'b0) begin
-      owned_chan_q  <= chan_split_clamped;
-      chan_offset_q <= '0;
-      owned_code_q  <= code_split_clamped;
-      code_offset_q <= '0;
-      own_mask_q    <= ~({NumChannels{1'b1}} << chan_split_clamped);
-      own_quota_q   <= part_i.part.quota0;
-      own_mem_base_q <= part_i.mem_base[0];
-      own_mem_limit_q <= part_i.mem_limit[0];
-    end else begin
-      owned_chan_q  <= AllChannels - chan_split_clamped;
-      chan_offset_q <= ChanW'(chan_split_clamped);
-      owned_code_q  <= AllWords - code_split_clamped;
-      code_offset_q <= CodeAddrW'(code_split_clamped);
-      own_mask_q    <= {NumChannels{1'b1}} << chan_split_clamped;
-      own_quota_q   <= part_i.part.quota1;
-      own_mem_base_q <= part_i.mem_base[1];
-      own_mem_limit_q <= part_i.mem_limit[1];
-    end
-  end
-
-  // Decode
   logic region_client_q;
   logic region_chan_q;
   logic region_code_q;
@@ -185,159 +140,55 @@ module sx_port_regs
   logic [ChanW:0] enabled_shift_q;
   logic [RingBaseW-1:0] fit_base_q;
   logic [RingEndW-1:0] fit_end_q;
-
-  logic [PageW-3:0] page_word;
-  logic [ChanW-1:0] rel_chan;
-  logic [CodeAddrW-1:0] rel_word;
-  logic page_known;
-  logic page_structural;
-  logic page_live_cfg;
-  logic page_state;
-  logic fields_ok;
-  logic code_check;
-  logic [CodeAddrW:0] code_end;
-
-  // Ring extent as it would stand after this access
   logic [RingBaseW-1:0] ring_base_q;
   logic [RingSizeW-1:0] ring_size_q;
   logic ring_enable_q;
-  logic [RingBaseW-1:0] fit_base;
-  logic [RingSizeW-1:0] fit_size;
 
-  assign fit_base = addr_q[ClientRegW-1:0] == RegRingBase ?
-      wdata_q[AxiAddrW-1:RecordBytesLog2] : ring_base_q;
-  assign fit_size = addr_q[ClientRegW-1:0] == RegRingSize ? wdata_q[RingSizeW-1:0] : ring_size_q;
+  assign locked = part_i.part.locked;
 
-  assign page_word = addr_q[PageW-1:2];
-  assign rel_chan = addr_q[PageW+:ChanW];
-  assign rel_word = addr_q[2+:CodeAddrW];
-
-  // Channel page words, reserved bits and code extents
-  always_comb begin
-    page_known = 1'b1;
-    page_structural = 1'b0;
-    page_live_cfg = 1'b0;
-    page_state = 1'b0;
-    fields_ok = 1'b1;
-    code_check = 1'b0;
-    code_end = '0;
-
-    case (page_word)
-      RegMode: begin
-        page_structural = 1'b1;
-        fields_ok = (wdata_q & ModeReserved) == '0;
-      end
-      RegPrim: begin
-        page_structural = 1'b1;
-        fields_ok = (wdata_q & PrimReserved) == '0;
-        code_check = 1'b1;
-        code_end = (CodeAddrW + 1)'(wdata_q[CodeAddrW-1:0]) +
-            (CodeAddrW + 1)'(wdata_q[LengthLsb+ChipW-1:LengthLsb+ChipsPerWordLog2]) + 1'b1;
-      end
-      RegData: begin
-        page_structural = 1'b1;
-        fields_ok = (wdata_q & DataReserved) == '0;
-        code_check = 1'b1;
-        code_end = (CodeAddrW + 1)'(wdata_q[CodeAddrW-1:0]) + 1'b1;
-      end
-      RegSec: begin
-        page_structural = 1'b1;
-        fields_ok = (wdata_q & SecReserved) == '0;
-        code_check = 1'b1;
-        code_end = (CodeAddrW + 1)'(wdata_q[CodeAddrW-1:0]) +
-            (CodeAddrW + 1)'(wdata_q[LengthLsb+SecW-1:LengthLsb+ChipsPerWordLog2]) + 1'b1;
-      end
-      RegDump: begin
-        page_structural = 1'b1;
-        fields_ok = (wdata_q & DumpReserved) == '0;
-      end
-      RegInitCode: begin
-        page_structural = 1'b1;
-        fields_ok = (wdata_q & InitCodeReserved) == '0;
-      end
-      RegInitFrac, RegInitCarr, RegStart: begin
-        page_structural = 1'b1;
-      end
-      RegTrack: begin
-        page_live_cfg = 1'b1;
-        fields_ok = (wdata_q & TrackReserved) == '0 &&
-            wdata_q[TapsW-1:0] >= TapsW'(MinTaps) && wdata_q[TapsW-1:0] <= TapsW'(MaxTaps) &&
-            wdata_q[TrackKLsb+:TrackKW] >= TrackKW'(MinCoherent) &&
-            wdata_q[TrackKLsb+:TrackKW] <= TrackKW'(MaxCoherent);
-      end
-      RegLoop: begin
-        page_live_cfg = 1'b1;
-        fields_ok = (wdata_q & LoopReserved) == '0;
-      end
-      RegLoopBw: begin
-        page_live_cfg = 1'b1;
-        fields_ok = (wdata_q & LoopBwReserved) == '0;
-      end
-      RegFreqHi: begin
-        fields_ok = (wdata_q & FreqHiReserved) == '0;
-      end
-      RegCodeRate: begin
-        fields_ok = (wdata_q & CodeRateReserved) == '0;
-      end
-      RegFreqLo, RegRate, RegSlew: begin
-      end
-      RegState: begin
-        page_state = 1'b1;
-      end
-      default: begin
-        page_known = 1'b0;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      region_client_q <= 1'b0;
-      region_chan_q <= 1'b0;
-      region_code_q <= 1'b0;
-      aligned_q <= 1'b0;
-      chan_owned_q <= 1'b0;
-      global_chan_q <= '0;
-      page_word_q <= '0;
-      page_word_known_q <= 1'b0;
-      page_structural_q <= 1'b0;
-      page_live_cfg_q <= 1'b0;
-      page_state_q <= 1'b0;
-      fields_ok_q <= 1'b0;
-      code_check_q <= 1'b0;
-      code_end_q <= '0;
-      word_owned_q <= 1'b0;
-      global_word_q <= '0;
-      enable_chan_ok_q <= 1'b0;
-      enable_global_q <= '0;
-      enabled_shift_q <= '0;
-      fit_base_q <= '0;
-      fit_end_q <= '0;
-    end else if (state_q == LiteDecode) begin
-      region_client_q <= addr_q[LiteAddrW-1:ClientRegW] == '0;
-      region_chan_q <= addr_q[LiteAddrW-1:PageW+ChanW] == ChanRegionBase[LiteAddrW-1:PageW+ChanW];
-      region_code_q <= addr_q[LiteAddrW-1:CodeAddrW+2] == CodeRegionBase[LiteAddrW-1:CodeAddrW+2];
-      aligned_q <= addr_q[1:0] == '0;
-      chan_owned_q <= {1'b0, rel_chan} < owned_chan_q;
-      global_chan_q <= rel_chan + chan_offset_q;
-      page_word_q <= page_word;
-      page_word_known_q <= page_known;
-      page_structural_q <= page_structural;
-      page_live_cfg_q <= page_live_cfg;
-      page_state_q <= page_state;
-      fields_ok_q <= fields_ok;
-      code_check_q <= code_check;
-      code_end_q <= code_end;
-      word_owned_q <= {1'b0, rel_word} < owned_code_q;
-      global_word_q <= rel_word + code_offset_q;
-      enable_chan_ok_q <= wdata_q < LiteDataW'(owned_chan_q);
-      enable_global_q <= wdata_q[ChanW-1:0] + chan_offset_q;
-      enabled_shift_q <= {1'b0, chan_offset_q} +
-          (ChanW + 1)'({addr_q[2+:WordSelW], {LiteWordLog2{1'b0}}});
-      fit_base_q <= fit_base;
-      fit_end_q <= {1'b0, fit_base} + (RingEndW'(1) << fit_size);
-    end
-  end
+  sx_port_decode #(
+      .Client(Client)
+  ) u_decode (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .part_i           (part_i.part),
+      .mem_base_i       (part_i.mem_base),
+      .mem_limit_i      (part_i.mem_limit),
+      .decode_i         (state_q == LiteDecode),
+      .addr_i           (addr_q),
+      .wdata_i          (wdata_q),
+      .ring_base_i      (ring_base_q),
+      .ring_size_i      (ring_size_q),
+      .owned_chan_o     (owned_chan_q),
+      .chan_offset_o    (chan_offset_q),
+      .owned_code_o     (owned_code_q),
+      .code_offset_o    (code_offset_q),
+      .own_mask_o       (own_mask_q),
+      .own_quota_o      (own_quota_q),
+      .own_mem_base_o   (own_mem_base_q),
+      .own_mem_limit_o  (own_mem_limit_q),
+      .region_client_o  (region_client_q),
+      .region_chan_o    (region_chan_q),
+      .region_code_o    (region_code_q),
+      .aligned_o        (aligned_q),
+      .chan_owned_o     (chan_owned_q),
+      .global_chan_o    (global_chan_q),
+      .page_word_o      (page_word_q),
+      .page_known_o     (page_word_known_q),
+      .page_structural_o(page_structural_q),
+      .page_live_cfg_o  (page_live_cfg_q),
+      .page_state_o     (page_state_q),
+      .fields_ok_o      (fields_ok_q),
+      .code_check_o     (code_check_q),
+      .code_end_o       (code_end_q),
+      .word_owned_o     (word_owned_q),
+      .global_word_o    (global_word_q),
+      .enable_chan_ok_o (enable_chan_ok_q),
+      .enable_global_o  (enable_global_q),
+      .enabled_shift_o  (enabled_shift_q),
+      .fit_base_o       (fit_base_q),
+      .fit_end_o        (fit_end_q)
+  );
 
   // Execute
   logic [ClientRegW-1:0] offset;
@@ -358,12 +209,11 @@ module sx_port_regs
 
   // Register file
   logic [RingPtrW-1:0] ring_rdptr_q;
-  logic [IrqW-1:0] irq_status_q, irq_status_d;
+  logic [IrqW-1:0] irq_status_q;
   logic [IrqW-1:0] irq_enable_q;
   logic [ThresholdW-1:0] threshold_q;
   logic [SampleCountW-LiteDataW-1:0] time_hi_q;
   logic [2:0] admit_status_q;
-  logic irq_q;
 
   // Execute outcome
   logic exec_error;
@@ -767,55 +617,32 @@ module sx_port_regs
   assign admit_refused = state_q == LiteCmdWait && rsp_valid_i && cmd_q.op == OpEnable &&
       rsp_status_i != AdmitAccepted;
 
-  always_comb begin
-    irq_status_d = irq_status_q;
-    if (state_q == LiteExecute && write_irq_status) begin
-      irq_status_d = irq_status_q & ~wdata_q[IrqW-1:0];
-    end
-    irq_status_d = irq_status_d | cause_i;
-    irq_status_d[IrqAdmit] = irq_status_d[IrqAdmit] | admit_refused;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_base_q <= '0;
-      ring_size_q <= '0;
-      ring_rdptr_q <= '0;
-      ring_enable_q <= 1'b0;
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      threshold_q <= ThresholdReset;
-      time_hi_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      irq_status_q <= irq_status_d;
-      if (state_q == LiteExecute) begin
-        if (write_ring_base) begin
-          ring_base_q <= wdata_q[LiteDataW-1:RecordBytesLog2];
-        end
-        if (write_ring_size) begin
-          ring_size_q <= wdata_q[RingSizeW-1:0];
-        end
-        if (write_ring_rdptr) begin
-          ring_rdptr_q <= wdata_q;
-        end
-        if (write_ring_ctrl) begin
-          ring_enable_q <= wdata_q[0];
-        end
-        if (write_irq_enable) begin
-          irq_enable_q <= wdata_q[IrqW-1:0];
-        end
-        if (write_threshold) begin
-          threshold_q <= wdata_q[ThresholdW-1:0];
-        end
-        if (read_time_lo) begin
-          time_hi_q <= count_i[SampleCountW-1:LiteDataW];
-        end
-      end
-      irq_q <= |(irq_status_d & (state_q == LiteExecute && write_irq_enable ?
-          wdata_q[IrqW-1:0] : irq_enable_q));
-    end
-  end
+  sx_port_csr u_csr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .execute_i         (state_q == LiteExecute),
+      .wdata_i           (wdata_q),
+      .write_ring_base_i (write_ring_base),
+      .write_ring_size_i (write_ring_size),
+      .write_ring_rdptr_i(write_ring_rdptr),
+      .write_ring_ctrl_i (write_ring_ctrl),
+      .write_irq_status_i(write_irq_status),
+      .write_irq_enable_i(write_irq_enable),
+      .write_threshold_i (write_threshold),
+      .read_time_lo_i    (read_time_lo),
+      .count_hi_i        (count_i[SampleCountW-1:LiteDataW]),
+      .cause_i           (cause_i),
+      .admit_refused_i   (admit_refused),
+      .ring_base_o       (ring_base_q),
+      .ring_size_o       (ring_size_q),
+      .ring_rdptr_o      (ring_rdptr_q),
+      .ring_enable_o     (ring_enable_q),
+      .irq_status_o      (irq_status_q),
+      .irq_enable_o      (irq_enable_q),
+      .threshold_o       (threshold_q),
+      .time_hi_o         (time_hi_q),
+      .irq_o             (irq_o)
+  );
 
   // Outputs
   assign s_awready_o = awready_q;
@@ -850,7 +677,6 @@ module sx_port_regs
   assign ring_write_o = state_q == LiteExecute &&
       (write_ring_base || write_ring_size || write_ring_rdptr || write_ring_ctrl);
   assign halt_clear_o = state_q == LiteExecute && write_ring_ctrl && wdata_q[1];
-  assign irq_o = irq_q;
 
   // Protocol checks
   `SX_ASSERT(AwHeldStable, s_awvalid_i && !s_awready_o |=> s_awvalid_i && $stable(s_awaddr_i))

@@ -55,6 +55,17 @@
 #define SX_PART_MEM_LIMIT(c) (SX_PART_MEM0_LIMIT + 8u * (uint32_t)(c))
 #define SX_ALLOC_MEM_BASE 0x0B0u
 #define SX_ALLOC_MEM_LIMIT 0x0B4u
+#define SX_JOB_CODE 0x100u
+#define SX_JOB_CODE_RATE 0x104u
+#define SX_JOB_PHASE 0x108u
+#define SX_JOB_GRID 0x10Cu
+#define SX_JOB_FREQ 0x110u
+#define SX_JOB_SPACING 0x114u
+#define SX_JOB_THRESHOLD 0x118u
+#define SX_JOB_FLAGS 0x11Cu
+#define SX_JOB_SUBMIT 0x120u
+#define SX_JOB_CANCEL 0x124u
+#define SX_SEARCH_STATUS 0x128u
 
 /* Client register fields */
 #define SX_ID_VALUE 0x53584731u
@@ -101,7 +112,47 @@
 #define SX_IRQ_GAP (1u << 3)
 #define SX_IRQ_RESTART (1u << 4)
 #define SX_IRQ_ADMIT (1u << 5)
-#define SX_IRQ_ALL 0x3Fu
+#define SX_IRQ_SEARCH_DONE (1u << 6)
+#define SX_IRQ_SEARCH_CANCELLED (1u << 7)
+#define SX_IRQ_LOSS_OF_LOCK (1u << 8)
+#define SX_IRQ_TICK (1u << 9)
+#define SX_IRQ_ALL 0x3FFu
+
+/* Search job registers */
+#define SX_JOB_CODE_BASE_MASK 0x7FFFu
+#define SX_JOB_CODE_LEN_M1_SHIFT 16u
+#define SX_JOB_CODE_LEN_M1_MASK 0x3FFF0000u
+#define SX_JOB_CODE_BOC (1u << 31)
+#define SX_JOB_CODE_RATE_MASK 0x07FFFFFFu
+#define SX_JOB_PHASE_MASK 0xFFFFu
+#define SX_JOB_GRID_PHASES_M1_SHIFT 0u
+#define SX_JOB_GRID_PHASES_M1_MASK 0x7FFu
+#define SX_JOB_GRID_STEP_SHIFT 11u
+#define SX_JOB_GRID_STEP_MASK 0x7F800u
+#define SX_JOB_GRID_BINS_M1_SHIFT 19u
+#define SX_JOB_GRID_BINS_M1_MASK 0x1F80000u
+#define SX_JOB_GRID_SUMS_M1_SHIFT 25u
+#define SX_JOB_GRID_SUMS_M1_MASK 0x0E000000u
+#define SX_JOB_BINS_MAX 41u
+#define SX_JOB_SPACING_MASK 0xFFFFu
+#define SX_JOB_THRESHOLD_MASK 0xFFFFu
+#define SX_JOB_FINE (1u << 0)
+#define SX_JOB_REUSE (1u << 1)
+#define SX_JOB_HANDOVER (1u << 2)
+#define SX_JOB_CHAN_SHIFT 4u
+#define SX_JOB_CHAN_MASK 0x7F0u
+#define SX_JOB_CANCEL_SLOT_MASK 0x7u
+#define SX_SEARCH_OUTCOME_MASK 0x3u
+#define SX_SEARCH_SLOT_SHIFT 4u
+#define SX_SEARCH_SLOT_MASK 0x70u
+#define SX_SEARCH_QUEUED_SHIFT 8u
+#define SX_SEARCH_QUEUED_MASK 0xFF00u
+
+/* Outcomes in SEARCH_STATUS */
+#define SX_SEARCH_ACCEPTED 0u
+#define SX_SEARCH_QUEUE_FULL 1u
+#define SX_SEARCH_NO_SUCH_JOB 2u
+#define SX_SEARCH_REFUSED 3u
 
 /* Channel page offsets */
 #define SX_CH_MODE 0x00u
@@ -114,6 +165,8 @@
 #define SX_CH_INIT_CARR 0x1Cu
 #define SX_CH_START 0x20u
 #define SX_CH_TRACK 0x40u
+#define SX_CH_LOOP 0x44u
+#define SX_CH_LOOP_BW 0x48u
 #define SX_CH_FREQ_LO 0x80u
 #define SX_CH_FREQ_HI 0x84u
 #define SX_CH_RATE 0x88u
@@ -139,6 +192,24 @@
 #define SX_TRACK_K_SHIFT 3u
 #define SX_TRACK_K_MASK 0xF8u
 #define SX_TRACK_RAW (1u << 8)
+#define SX_LOOP_CLOSED (1u << 0)
+#define SX_LOOP_THIRD (1u << 1)
+#define SX_LOOP_FLL (1u << 2)
+#define SX_LOOP_TRK_REC (1u << 3)
+#define SX_LOOP_REC_EVERY_SHIFT 4u
+#define SX_LOOP_REC_EVERY_MASK 0xF0u
+#define SX_LOOP_EPS_SHIFT 8u
+#define SX_LOOP_EPS_MASK 0x3F00u
+#define SX_LOOP_CN0_LEN_SHIFT 14u
+#define SX_LOOP_CN0_LEN_MASK 0xFC000u
+#define SX_LOOP_LOL_SHIFT 20u
+#define SX_LOOP_LOL_MASK 0xFF00000u
+#define SX_LOOP_BW_PLL_SHIFT 0u
+#define SX_LOOP_BW_PLL_MASK 0x3FFu
+#define SX_LOOP_BW_FLL_SHIFT 10u
+#define SX_LOOP_BW_FLL_MASK 0xFFC00u
+#define SX_LOOP_BW_DLL_SHIFT 20u
+#define SX_LOOP_BW_DLL_MASK 0x3FF00000u
 #define SX_FREQ_HI_MASK 0xFFFFu
 #define SX_CODE_RATE_MASK 0x07FFFFFFu
 #define SX_STATE_ENABLED (1u << 0)
@@ -164,25 +235,32 @@ typedef struct {
 #define SX_REC_SEARCH 4u
 #define SX_REC_EVENT 5u
 
-/* Raw dump header, bits 31:0 of beat 0 */
+/* Raw dump header: bits 31:0 of beat 0, epoch in 63:32, skipped count in beat 1 */
 #define SX_RAW_INVALID (1u << 5)
 #define SX_RAW_SATURATED (1u << 6)
 #define SX_RAW_SPAN (1u << 7)
+#define SX_RAW_PART (1u << 8)
 #define SX_RAW_N_SHIFT 9u
 #define SX_RAW_N_MASK 0xE00u
 #define SX_RAW_CHAN_SHIFT 12u
 #define SX_RAW_CHAN_MASK 0x7F000u
 #define SX_RAW_GEN_SHIFT 19u
 #define SX_RAW_GEN_MASK 0x780000u
-#define SX_RAW_EPOCH_SHIFT 23u
-#define SX_RAW_EPOCH_MASK 0xFF800000u
+#define SX_RAW_PILOT (1u << 23)
+#define SX_RAW_EPOCH_LSB 32u
+#define SX_RAW_SKIPPED_LSB 64u
+#define SX_RAW_SKIPPED_BITS 16u
 
-/* Raw dump correlator j: I at bit 32 + 48 j, Q 24 bits above, both signed */
-#define SX_RAW_CORR_LSB 32u
-#define SX_RAW_CORR_STRIDE 48u
+/* Raw dump slot k: I at bit 80 + 48 k, Q 24 bits above, both signed */
+#define SX_RAW_SLOT_LSB 80u
+#define SX_RAW_SLOT_STRIDE 48u
+#define SX_RAW_SLOT_COUNT 9u
 #define SX_RAW_CORR_BITS 24u
-#define SX_RAW_CORR_COUNT 10u
-#define SX_RAW_DATA_ARM 9u
+
+/* Search result flags in beat 0 */
+#define SX_SRCH_DETECTED (1u << 5)
+#define SX_SRCH_CANCELLED (1u << 6)
+#define SX_SRCH_INVALID (1u << 7)
 
 /* Event: kind in beat 0, missing samples in beat 0 bits 63:32, index in beat 1 */
 #define SX_EVT_KIND_SHIFT 8u
@@ -193,5 +271,10 @@ typedef struct {
 #define SX_EVT_RESTART 2u
 #define SX_EVT_BREAK 3u
 #define SX_EVT_OVERRUN 4u
+#define SX_EVT_LOSS_OF_LOCK 5u
+#define SX_EVT_CHAN_SHIFT 12u
+#define SX_EVT_CHAN_MASK 0x7F000u
+#define SX_EVT_GEN_SHIFT 19u
+#define SX_EVT_GEN_MASK 0x780000u
 
 #endif

@@ -4,7 +4,11 @@ rtl/common/sx_pkg.sv
 rtl/common/sx_fifo.sv
 rtl/port/sx_port_pkg.sv
 rtl/port/sx_port_job.sv
+rtl/port/sx_port_decode.sv
+rtl/port/sx_port_csr.sv
 rtl/port/sx_port_regs.sv
+rtl/common/sx_ram_1r1w.sv
+rtl/port/sx_port_fifo.sv
 rtl/port/sx_port_rec.sv
 rtl/port/sx_port_axi.sv
 rtl/port/sx_port_arb.sv

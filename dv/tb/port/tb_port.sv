@@ -524,27 +524,37 @@ module tb_port;
     logic [1:0]  resp;
   } burst_t;
 
+  typedef struct {
+    logic [1:0]  resp;
+    int unsigned due;
+  } response_t;
+
   logic [63:0] sysmem[logic [28:0]];
   burst_t bursts[$];
+  response_t responses[2][$];
   int unsigned beat = 0;
   logic [511:0] burst_data;
-  bit outstanding[2] = '{1'b0, 1'b0};
-  bit b_pending[2] = '{1'b0, 1'b0};
-  int unsigned b_wait[2] = '{0, 0};
-  logic [1:0] b_resp[2];
+  int unsigned outstanding[2] = '{0, 0};
+  int unsigned max_outstanding[2] = '{0, 0};
   bit b_taken = 1'b0;
   int unsigned okay_bursts[2] = '{0, 0};
   int unsigned all_bursts[2] = '{0, 0};
+  int unsigned issue_ptr[2] = '{0, 0};
+  bit model_halted[2] = '{1'b0, 1'b0};
+  bit pre_halt_aw[2] = '{1'b0, 1'b0};
+  logic [31:0] sw_rdptr[2] = '{0, 0};
   int error_burst[2] = '{-1, -1};
   bit share_window = 1'b0;
   int unsigned share_bursts[2] = '{0, 0};
   int unsigned aw_percent = 70;
   int unsigned w_percent = 70;
   int unsigned b_delay = 6;
+  int unsigned b_latency[2] = '{0, 0};
   logic [31:0] ring_base[2];
   int unsigned ring_size[2];
   bit ring_known[2] = '{1'b0, 1'b0};
 
+  // Responses of one ID return in order, each after its own latency
   always @(negedge clk) begin
     if (!rst_n || model_reset) begin
       m_awready = 1'b0;
@@ -553,37 +563,43 @@ module tb_port;
       b_taken   = 1'b0;
       bursts.delete();
       beat = 0;
-      outstanding = '{1'b0, 1'b0};
-      b_pending = '{1'b0, 1'b0};
+      outstanding = '{0, 0};
+      for (int c = 0; c < 2; c++) begin
+        responses[c].delete();
+        model_halted[c] = 1'b0;
+        pre_halt_aw[c]  = 1'b0;
+      end
     end else begin
       // Response channel
       if (b_taken) begin
         m_bvalid = 1'b0;
         b_taken  = 1'b0;
       end
-      for (int c = 0; c < 2; c++) begin
-        if (b_pending[c] && b_wait[c] > 0) begin
-          b_wait[c]--;
-        end
-      end
       if (!m_bvalid) begin
         automatic int first = $urandom_range(0, 1);
         for (int k = 0; k < 2; k++) begin
           automatic int c = (first + k) % 2;
-          if (!m_bvalid && b_pending[c] && b_wait[c] == 0) begin
+          if (!m_bvalid && responses[c].size() != 0 && responses[c][0].due <= cycle) begin
+            automatic response_t r = responses[c].pop_front();
             m_bvalid = 1'b1;
             m_bid = c[0];
-            m_bresp = b_resp[c];
-            b_pending[c] = 1'b0;
+            m_bresp = r.resp;
           end
         end
       end
       if (m_bvalid && m_bready) begin
+        automatic int c = int'(m_bid);
         if (trace) begin
           $display("%0d: response client %0d resp %0d", cycle, m_bid, m_bresp);
         end
         b_taken = 1'b1;
-        outstanding[m_bid] = 1'b0;
+        outstanding[c]--;
+        if (m_bresp == Okay && !model_halted[c]) begin
+          okay_bursts[c]++;
+        end else if (m_bresp != Okay && !model_halted[c]) begin
+          model_halted[c] = 1'b1;
+          pre_halt_aw[c]  = m_awvalid && m_awid == c[0];
+        end
       end
 
       // Address channel
@@ -604,17 +620,42 @@ module tb_port;
         end else begin
           pass("burst_shape");
         end
-        if (outstanding[c]) begin
-          fail($sformatf("client %0d: second burst outstanding", c));
+
+        // A burst after a halt restarts at the committed pointer
+        if (model_halted[c] && !pre_halt_aw[c]) begin
+          if (outstanding[c] != 0) begin
+            fail($sformatf(
+                 "client %0d: ring restarted with %0d responses outstanding", c, outstanding[c]));
+          end
+          model_halted[c] = 1'b0;
+          issue_ptr[c] = okay_bursts[c];
+        end
+        pre_halt_aw[c] = 1'b0;
+        outstanding[c]++;
+        if (outstanding[c] > max_outstanding[c]) begin
+          max_outstanding[c] = outstanding[c];
+        end
+        if (outstanding[c] > 16) begin
+          fail($sformatf("client %0d: %0d bursts outstanding", c, outstanding[c]));
         end
         if (ring_known[c]) begin
-          want_addr = ring_base[c] + 32'(64 * (okay_bursts[c] % (1 << ring_size[c])));
+          want_addr = ring_base[c] + 32'(64 * (issue_ptr[c] % (1 << ring_size[c])));
           expect_equal("burst address", 64'(m_awaddr), 64'(want_addr));
+          if (issue_ptr[c] - sw_rdptr[c] >= (1 << ring_size[c])) begin
+            fail($sformatf(
+                 "client %0d: burst %0d overwrites an unread record (read pointer %0d)",
+                 c,
+                 issue_ptr[c],
+                 sw_rdptr[c]
+                 ));
+          end else begin
+            pass("no unread record overwritten");
+          end
         end
         if (trace) begin
           $display("%0d: burst client %0d at 0x%0h", cycle, c, m_awaddr);
         end
-        outstanding[c] = 1'b1;
+        issue_ptr[c]++;
         bursts.push_back('{m_awid, m_awaddr, cycle, all_bursts[c] == error_burst[c] ? SlvErr : Okay
                          });
         all_bursts[c]++;
@@ -637,16 +678,17 @@ module tb_port;
         if (beat == 8) begin
           automatic burst_t done = bursts.pop_front();
           automatic int c = int'(done.id);
+          automatic int unsigned due = cycle + b_latency[c] + $urandom_range(0, b_delay);
           beat = 0;
           if (done.resp == Okay) begin
             for (int k = 0; k < 8; k++) begin
               sysmem[29'((done.addr>>3)+k)] = burst_data[64*k+:64];
             end
-            okay_bursts[c]++;
           end
-          b_resp[c] = done.resp;
-          b_wait[c] = $urandom_range(0, b_delay);
-          b_pending[c] = 1'b1;
+          if (responses[c].size() != 0 && responses[c][$].due > due) begin
+            due = responses[c][$].due;
+          end
+          responses[c].push_back('{done.resp, due});
         end
       end
     end
@@ -696,6 +738,7 @@ module tb_port;
     d.span = 1'($urandom);
     d.skipped = 16'($urandom);
     d.rec_raw = $urandom_range(0, 9) != 0;
+    d.trk.pilot = 1'($urandom);
     for (int j = 0; j < 10; j++) begin
       if (j == 9 || (j >= 4 - int'(d.taps_n) && j <= 4 + int'(d.taps_n))) begin
         d.corr[j].i = 24'($urandom);
@@ -703,6 +746,13 @@ module tb_port;
       end
     end
     return d;
+  endfunction
+
+  function automatic void push_raw(dump_t d);
+    record_list_t records = raw_records(d);
+    foreach (records[k]) begin
+      expected_record[d.client].push_back(records[k]);
+    end
   endfunction
 
   function automatic ingest_event_t random_event();
@@ -738,7 +788,7 @@ module tb_port;
         dump = random_dump(client);
         dump_valid = 1'b1;
         if (dump.rec_raw) begin
-          expected_record[dump.client].push_back(raw_record(dump));
+          push_raw(dump);
         end
       end
       @(negedge clk);
@@ -800,6 +850,7 @@ module tb_port;
         check_record(c, memory_record(ring_base[c] + 32'(64 * (consumer_rdptr[c] % size))));
         consumer_rdptr[c]++;
       end
+      sw_rdptr[c] = consumer_rdptr[c];
       write_reg(c, OffRingRdptr, consumer_rdptr[c], Okay, "ring read pointer");
       read_reg(c, OffRingCtrl, ctrl);
       if (ctrl[1]) begin
@@ -829,14 +880,22 @@ module tb_port;
   task automatic setup_ring(int c, int unsigned size);
     logic [31:0] wrptr;
     write_reg(c, OffRingCtrl, 32'h0, Okay, "ring disable");
+    while (!abort && (outstanding[c] != 0 || bursts.size() != 0)) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
     read_reg(c, OffRingWrptr, wrptr);
     expect_equal("RING_WRPTR counts OKAY bursts", 64'(wrptr), 64'(okay_bursts[c]));
+    if (!model_halted[c]) begin
+      issue_ptr[c] = okay_bursts[c];
+    end
     ring_base[c] = 32'h4000_0000 + 32'(c) * 32'h0100_0000 + ($urandom_range(0, 1023) << 6);
     ring_size[c] = size;
     ring_known[c] = 1'b1;
     consumer_rdptr[c] = wrptr;
     write_reg(c, OffRingBase, ring_base[c], Okay, "ring base");
     write_reg(c, OffRingSize, size, Okay, "ring size");
+    sw_rdptr[c] = wrptr;
     write_reg(c, OffRingRdptr, wrptr, Okay, "ring read pointer");
   endtask
 
@@ -1525,8 +1584,9 @@ module tb_port;
     for (int n = 0; n < 4; n++) begin
       dump = random_dump(c);
       dump.rec_raw = 1'b1;
+      dump.trk.pilot = 1'b0;
       dump_valid = 1'b1;
-      expected_record[c].push_back(raw_record(dump));
+      push_raw(dump);
       @(negedge clk);
       dump_valid = 1'b0;
       repeat (200) @(negedge clk);
@@ -1660,6 +1720,92 @@ module tb_port;
     end
   endtask
 
+  // One round of dumps at the engine's visit pace, one every 36 cycles
+  task automatic produce_round(int unsigned client1_every);
+    for (int n = 0; n < 95 && !abort; n++) begin
+      dump = random_dump(client1_every != 0 && n % client1_every == 0 ? 1 : 0);
+      dump.rec_raw = 1'b1;
+      dump.trk.pilot = 1'b0;
+      dump_valid = 1'b1;
+      push_raw(dump);
+      @(negedge clk);
+      dump_valid = 1'b0;
+      repeat (35) @(negedge clk);
+    end
+  endtask
+
+  // Slow memory. Client 0 at peak dump load with a 500-cycle response loses
+  // nothing while client 1 answers after 2,000 cycles and fills its small ring.
+  task automatic latency_phase();
+    logic [31:0] drops_before;
+    logic [31:0] drops_after;
+    for (int c = 0; c < 2; c++) begin
+      setup_ring(c, c == 0 ? 7 : 4);
+      write_reg(c, OffRingCtrl, 32'h1, Okay, "ring enable");
+    end
+    for (int c = 0; c < 2; c++) begin
+      write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
+      clear_engine_causes(c);
+      read_reg(c, OffRingDrops, drops_base[c]);
+      halts_seen[c] = 0;
+    end
+    event_gap_seen = 1'b0;
+    event_restart_seen = 1'b0;
+    b_latency = '{500, 2000};
+    b_delay = 20;
+    aw_percent = 90;
+    w_percent = 90;
+    consumer_pause = '{10, 400};
+    max_outstanding = '{0, 0};
+    error_burst = '{-1, -1};
+    read_reg(0, OffRingDrops, drops_before);
+    fork
+      consume(0);
+      consume(1);
+      begin
+        produce_round(0);
+        produce_round(3);
+        produce_round(2);
+        drain_and_check(8000);
+      end
+    join
+    read_reg(0, OffRingDrops, drops_after);
+    expect_equal("no drop at a 500-cycle response", 64'(drops_after), 64'(drops_before));
+    expect_equal("client 1 holds all 16 credits", 64'(max_outstanding[1]), 64'(16));
+    if (max_outstanding[0] < 8) begin
+      fail($sformatf("client 0 kept only %0d bursts outstanding", max_outstanding[0]));
+    end else begin
+      pass("several bursts outstanding");
+    end
+    $display("latency: client 0 up to %0d bursts outstanding, client 1 up to %0d",
+             max_outstanding[0], max_outstanding[1]);
+
+    // An error response with many bursts outstanding halts the ring, the
+    // later responses advance nothing, and the restart rewinds the issue pointer
+    consumer_pause = '{10, 10};
+    error_burst[0] = int'(all_bursts[0]) + 20;
+    error_burst[1] = int'(all_bursts[1]) + 10;
+    halts_seen = '{0, 0};
+    fork
+      consume(0);
+      consume(1);
+      begin
+        produce_round(2);
+        produce_round(2);
+        drain_and_check(8000);
+      end
+    join
+    for (int c = 0; c < 2; c++) begin
+      if (halts_seen[c] == 0) begin
+        fail($sformatf("client %0d: no halt after an error with bursts outstanding", c));
+      end else begin
+        pass("halt with bursts outstanding");
+      end
+    end
+    b_latency   = '{0, 0};
+    error_burst = '{-1, -1};
+  endtask
+
   // Core reset in mid-traffic and an access in the first cycle after it
   task automatic reset_in_traffic();
     logic [31:0] data[2];
@@ -1733,6 +1879,9 @@ module tb_port;
       admit_expected[c] = 0;
       okay_bursts[c] = 0;
       all_bursts[c] = 0;
+      issue_ptr[c] = 0;
+      sw_rdptr[c] = 0;
+      b_latency[c] = 0;
       ring_known[c] = 1'b0;
     end
     error_burst = '{-1, -1};
@@ -1821,6 +1970,7 @@ module tb_port;
       record_phase();
       share_phase(weights[round][0] == 0 ? 1 : weights[round][0],
                   weights[round][1] == 0 ? 1 : weights[round][1]);
+      latency_phase();
       if (round == 0) begin
         reset_in_traffic();
       end
@@ -1863,7 +2013,12 @@ module tb_port;
           "SEARCH_STATUS",
           "job staging read back",
           "record input ready",
-          "search weights"
+          "search weights",
+          "no unread record overwritten",
+          "no drop at a 500-cycle response",
+          "client 1 holds all 16 credits",
+          "several bursts outstanding",
+          "halt with bursts outstanding"
       };
       foreach (required[k]) begin
         automatic bit found = 1'b0;
@@ -1886,6 +2041,8 @@ module tb_port;
     end
     $display("checks: %0d commands, %0d code accesses, %0d records, %0d bursts", checks["command"],
              checks["code_access"], checks["record"], checks["burst_shape"]);
+    $display("checks: %0d search requests, %0d engine records", checks["search request"],
+             checks["record input ready"]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

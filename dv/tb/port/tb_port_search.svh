@@ -289,7 +289,10 @@ task automatic inject_record(int client);
   @(negedge clk);
   srch_rec_valid = 1'b0;
   trk_rec_valid  = 1'b0;
-  repeat (2) @(negedge clk);
+
+  // Dumps and events go ahead of a waiting engine record, so the next one
+  // waits until this record has surely left its slot
+  repeat (40) @(negedge clk);
 endtask
 
 task automatic check_engine_causes(int c, logic [31:0] status);

@@ -228,9 +228,15 @@ function automatic outcome_e predict(
   return OutError;
 endfunction
 
-// Raw dump record, written from the record table
-function automatic logic [511:0] raw_record(dump_t dump);
+// Raw dump records, written from the record table: one record, or two for a
+// pilot channel at N = 4 whose data arm goes to the second
+typedef logic [511:0] record_list_t[$];
+
+function automatic record_list_t raw_records(dump_t dump);
   logic [511:0] record = '0;
+  logic [511:0] second = '0;
+  record_list_t out;
+  int unsigned n = int'(dump.taps_n);
   int unsigned chan = int'(dump.chan);
   if (dump.client) begin
     chan = chan - channel_base(1);
@@ -242,12 +248,26 @@ function automatic logic [511:0] raw_record(dump_t dump);
   record[11:9] = dump.taps_n;
   record[18:12] = 7'(chan);
   record[22:19] = dump.gen;
-  record[31:23] = dump.epoch[8:0];
-  for (int j = 0; j < 10; j++) begin
-    record[32+48*j+:24] = dump.corr[j].i;
-    record[32+48*j+24+:24] = dump.corr[j].q;
+  record[23] = dump.trk.pilot;
+  record[63:32] = dump.epoch;
+  record[79:64] = dump.skipped;
+  for (int k = 0; k < 2 * n + 1; k++) begin
+    record[80+48*k+:24] = dump.corr[4-n+k].i;
+    record[80+48*k+24+:24] = dump.corr[4-n+k].q;
   end
-  return record;
+  if (dump.trk.pilot && n < 4) begin
+    record[80+48*(2*n+1)+:24] = dump.corr[9].i;
+    record[80+48*(2*n+1)+24+:24] = dump.corr[9].q;
+  end
+  out.push_back(record);
+  if (dump.trk.pilot && n == 4) begin
+    second[79:0] = record[79:0];
+    second[8] = 1'b1;
+    second[80+:24] = dump.corr[9].i;
+    second[104+:24] = dump.corr[9].q;
+    out.push_back(second);
+  end
+  return out;
 endfunction
 
 function automatic logic [511:0] event_record(ingest_event_t event_in);

@@ -43,6 +43,7 @@ class sx_tb_chan;
   int boundary_last;
 
   sx_tb_record observed[$];
+  sx_tb_record observed_second[$];
 
   // Model position of each observed dump, and dumps a ring dropped
   int matched[$];

@@ -610,7 +610,10 @@ class sx_tb_env;
   function void compare();
     sx_tb_record client_events[2][$];
     sx_tb_record ticks[2][$];
-    foreach (chans[k]) chans[k].observed.delete();
+    foreach (chans[k]) begin
+      chans[k].observed.delete();
+      chans[k].observed_second.delete();
+    end
     for (int c = 0; c < 2; c++) begin
       foreach (ring[c].records[k]) begin
         sx_tb_record rec = ring[c].records[k];
@@ -620,6 +623,8 @@ class sx_tb_env;
             if (ch == null) begin
               sx_tb_log::error($sformatf(
                                "client %0d raw dump of unknown channel: %s", c, rec.describe()));
+            end else if (rec.data[8]) begin
+              ch.observed_second.push_back(rec);
             end else begin
               ch.observed.push_back(rec);
             end
@@ -686,11 +691,18 @@ class sx_tb_env;
                        ));
       if (!ok && sx_tb_log::errors < 6) begin
         $display("    model: %s", ch.expected[at].sprint());
-        for (int j = 0; j < NumCorr; j++) begin
-          $display("    corr %0d got %0d,%0d want %0d,%0d", j, $signed(rec.data[32+48*j+:24]),
-                   $signed(rec.data[56+48*j+:24]), $signed(want[32+48*j+:24]),
-                   $signed(want[56+48*j+:24]));
+        for (int j = 0; j < NumTaps; j++) begin
+          $display("    slot %0d got %0d,%0d want %0d,%0d", j, $signed(rec.data[80+48*j+:24]),
+                   $signed(rec.data[104+48*j+:24]), $signed(want[80+48*j+:24]),
+                   $signed(want[104+48*j+:24]));
         end
+      end
+      if (ch.expected[at].has_second_record() && !drop_tolerant[ch.client]) begin
+        bit [RecordW-1:0] second_want = ch.expected[at].raw_second_record(chan_t'(ch.rel));
+        bit [RecordW-1:0] second_got = '0;
+        if (ch.observed_second.size() != 0) second_got = ch.observed_second.pop_front().data;
+        sx_tb_log::check("raw dump data arm", second_got == second_want, $sformatf(
+                         "%s dump %0d: second record differs from the model", ch.name, k));
       end
       ch.matched.push_back(at);
       next = at + 1;

@@ -100,8 +100,8 @@ class sx_tb_axi_mem;
     sx_tb_log::check("burst shape", vif.awcache == 4'b0011, {where, ": AWCACHE not 0011"});
     sx_tb_log::check("burst shape", vif.awprot == 3'b000 && !vif.awlock && vif.awqos == 4'd0, {
                      where, ": AWPROT, AWLOCK or AWQOS not zero"});
-    sx_tb_log::check("one burst per client", outstanding[vif.awid] == 0, {
-                     where, ": second burst outstanding for the client"});
+    sx_tb_log::check("credits per client", outstanding[vif.awid] < 16, {
+                     where, ": seventeenth burst outstanding for the client"});
   endfunction
 
   function void step();

@@ -19,7 +19,7 @@ class sx_tb_record;
   endfunction
 
   function int epoch9();
-    return int'(data[31:23]);
+    return int'(data[40:32]);
   endfunction
 
   function bit gap();
@@ -60,7 +60,7 @@ class sx_tb_record;
     case (kind())
       RecRawDump: begin
         return $sformatf(
-            "raw dump ch %0d gen %0d epoch9 %0d N %0d inv %0d sat %0d span %0d ovr %0d gap %0d P(%0d,%0d)",
+            "raw dump ch %0d gen %0d epoch9 %0d N %0d inv %0d sat %0d span %0d part %0d gap %0d P(%0d,%0d)",
             chan(),
             gen(),
             epoch9(),
@@ -71,10 +71,10 @@ class sx_tb_record;
             data[8],
             data[4],
             $signed(
-                data[32+48*4+:24]
+                data[80+48*taps()+:24]
             ),
             $signed(
-                data[32+48*4+24+:24]
+                data[104+48*taps()+:24]
             )
         );
       end

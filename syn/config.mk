@@ -2,7 +2,7 @@
 
 SX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-export DESIGN_NAME = sx_top
+export DESIGN_NAME ?= sx_top
 export PLATFORM    = asap7
 
 # Sources from the shipped file list
@@ -24,7 +24,8 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
 # Memory macros placed by the RAM wrappers
-SX_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeregfile_128x64
+SX_MACROS = fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 \
+            fakeregfile_64x64 fakeregfile_128x64
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -38,3 +39,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
+
+# Layout of one unit at a time
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

@@ -34,8 +34,11 @@ bench             scope
                   the discriminator, the divider, the command lane and the port,
                   and checks every command and record against a double-precision
                   loop model
-``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
-                  and the AXI4 manager under backpressure
+``port``          ``sx_port``; register map, SLVERR cases, record formats, rings,
+                  search lane, engine record inputs and the AXI4 manager under
+                  backpressure and slow responses
+``regs_header``   every constant of ``sw/include/sx_regs.h`` against the RTL
+                  packages, through DPI-C
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
 ``search``        ``sx_search`` with a stand-in datapath, written by its designer;
                   queue answers, slot release, deficit round robin picks, share

@@ -888,11 +888,24 @@ task automatic case_commands();
   void'(c.write_reg(RegSlew, 32'h0020_0000));
   rounds(chans, 4, 0);
 
-  // Seventeen carrier commands leave the number one ahead
+  // Seventeen carrier commands between two visits act once
   for (int k = 0; k < 17; k++) begin
     void'(b.write_reg(RegFreqLo, 32'(k * 1000)));
     void'(b.write_reg(RegFreqHi, 32'h0000_FFFF));
   end
+  rounds(chans, 8, 0);
+
+  // A slew and then a frequency write, which must not repeat the slew
+  void'(a.write_reg(RegSlew, 32'h0001_0000));
+  rounds(chans, 2, 0);
+  void'(a.write_reg(RegFreqLo, 32'h0000_1000));
+  void'(a.write_reg(RegFreqHi, 32'h0000_0000));
+  rounds(chans, 3, 0);
+
+  // Sixteen slews between two visits of the decimated channel act once, with
+  // the last word, where a four-bit command number would have wrapped
+  wait_quiet("commands, before the slews");
+  for (int k = 1; k <= 16; k++) void'(b.write_reg(RegSlew, 32'(k) << 16));
   rounds(chans, 8, 0);
   wait_quiet("commands");
 endtask

@@ -623,9 +623,19 @@ module tb_sched;
           ch[c].disabled();
           disable_time[c] = t;
           count("disable");
-          // A disable during a move is planned for once that move's short
-          // visit has written back
-          if (adm.decim[c]) begin
+          // A disable of the channel being moved ends the move, and the
+          // scheduler plans again at once. The counts come out the same
+          // whether or not the channel had changed phase yet.
+          if (adm.decim[c] && open_move(c) >= 0) begin
+            moves[c][open_move(c)].short_at = t;
+            moves[c][open_move(c)].short_seen = 1'b1;
+            move_client[adm.owner(c)] = -1;
+            replan[adm.owner(c)] = 1'b0;
+            count("disable_of_moving");
+            plan_moves(adm.owner(c), t + 1);
+          end else if (adm.decim[c]) begin
+            // A disable during a move is planned for once that move's short
+            // visit has written back
             if (move_client[adm.owner(c)] >= 0) begin
               replan[adm.owner(c)] = 1'b1;
               count("disable_during_move");
@@ -1565,6 +1575,57 @@ module tb_sched;
     present_percent = 70;
   endtask
 
+  // Loop-mode switches with a loop-lane write in flight, both ways. A loop
+  // write that executes after the switch to open loop is dropped, and one
+  // that executes after the switch to closed loop is taken.
+  task automatic mode_switch_run();
+    part_t p;
+    int c;
+    p = '0;
+    p.chan_split = 8'd64;
+    p.quota0 = 9'd100;
+    p.quota1 = 9'd100;
+    p.code_split = 16'd16384;
+    reset_with(p);
+    present_percent = 100;
+    ready_percent = 100;
+    wb_delay_max = 20;
+    @(posedge clk);
+    lock_now();
+    c = 70;
+    push_page(c, 1'b0);
+    push_write(0, c, RegLoop, 32'h1);
+    todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
+    wait_judged();
+    next_block = 5000;
+    last_post_cycle = cycle;
+    post_gap = 300;
+    posting = 1'b1;
+
+    for (int round = 0; round < 8; round++) begin
+      // Closed to open: the loop's update arrives with or just after the switch
+      todo[0].push_back(make_cmd(0, OpCfgWrite, c, RegLoop, 32'h0));
+      if (round % 2 == 1) @(posedge clk);
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqHi, 32'(round)));
+      todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegFreqLo, 32'(round * 7)));
+      wait_judged();
+      check(!ch[c].cfg.loop.closed, "mode switch: channel still in closed loop");
+
+      // Open to closed: a loop update just before the switch is dropped and
+      // one just after it is taken, while the host's own write is dropped
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegRate, 32'(round + 100)));
+      repeat (round % 3) @(posedge clk);
+      todo[0].push_back(make_cmd(0, OpCfgWrite, c, RegLoop, 32'h1));
+      todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegSlew, 32'h0001_0000));
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqHi, 32'(round + 200)));
+      wait (todo[1].size() == 0 && outstanding[1].size() == 0);
+      wait_judged();
+      count("mode_switch");
+    end
+    quiet_end();
+    present_percent = 70;
+  endtask
+
   task automatic random_run(int episode);
     part_t p;
     // Quotas above the total are refused by the lock, but they are the only
@@ -1620,6 +1681,7 @@ module tb_sched;
 
     pacing_run();
     churn_run();
+    mode_switch_run();
     for (int episode = 0; episode < num_episodes; episode++) begin
       random_run(episode);
     end
@@ -1644,6 +1706,7 @@ module tb_sched;
         "pending_checked",
         "rmw_held_by_visit",
         "rmw_same_word",
+        "mode_switch",
         "stale_command",
         "disable",
         "disable_idle",

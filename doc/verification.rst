@@ -27,9 +27,11 @@ bench             scope
 ``corr``          ``sx_corr`` alone; the bench plays the scheduler, the ingest
                   rings and the host, and checks every writeback, dump and tick
                   latch against the model
-``corr_prep``     the engine's preparation stage (span advance, commands, windows)
+``corr_prep``     the engine's preparation stage (span advance, commands, short
+                  visits, windows)
 ``sched``         ``sx_sched``; the bench plays the engine and checks admission,
-                  rounds, command numbers and generations
+                  rounds, pending bits, loop-mode drops, generations, moves
+                  with their short visits and read-modify-writes
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings
                   and the AXI4 manager under backpressure
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets

@@ -32,14 +32,15 @@ complete block or the oldest one still in the ring.
 | `edges` | epochs ending on the first or last sample of a visit, or on lane 7 or lane 0 |
 | `wrap` | code and secondary wraps at the largest code rate, 16,384-chip codes |
 | `noop` | visits before the start block, commands that wait for the first computing visit |
-| `span` | short spans, one ending on a boundary, gaps of 20,000 and 300,001 blocks and of 2^24 + 5 |
+| `span` | short spans, one ending on a boundary, gaps of 20,000 and 300,001 blocks and of 2^24 + 5, none of which dumps |
 | `void` | void blocks and a block overwritten before its visit |
-| `commands` | carrier command, rate alone, slew then code rate, slews across chip 0, 17 commands |
+| `commands` | carrier command, rate alone, slew then code rate or frequency, slews across chip 0, 17 frequency writes and 16 slews between two visits |
 | `ramp` | frequency ramps over 200 visits and across the 48-bit wrap |
 | `taps` | live changes of N across boundaries |
 | `saturation` | accumulators clamping both ways on a constant input |
 | `partition` | code windows that leave the owner's partition |
 | `reset` | core reset in mid-traffic, then a visit in the first cycle after it |
+| `short` | decimated channels moved by one, two and three blocks, each with its short visit |
 | `random` | twelve random channels, live writes, skips, void blocks and re-enables |
 
 Run one case with `+case=NAME` (the end-of-run coverage checks then apply

@@ -350,14 +350,19 @@ module sx_corr
   end
 
   // Carrier frequency after the rate step
-  logic [CarrFreqW-1:0] end_freq_q[NumSlots];
+  logic [CarrFreqW-1:0] end_freq_q  [NumSlots];
   logic [CarrFreqW-1:0] rate_step;
+  logic [CarrFreqW-1:0] rate_step_q;
 
   assign rate_step = CarrFreqW'($signed(issue_visit.carr_rate)) * CarrFreqW'(issue_visit.blocks);
 
+  // The product and the sum take one cycle each, at setup and at load
   always_ff @(posedge clk_i) begin
     if (setup) begin
-      end_freq_q[issue_ptr_q] <= issue_visit.nco.carr_freq + rate_step;
+      rate_step_q <= rate_step;
+    end
+    if (load) begin
+      end_freq_q[issue_ptr_q] <= issue_visit.nco.carr_freq + rate_step_q;
     end
   end
 

@@ -87,6 +87,7 @@ module sx_corr_prep
   logic [LenW-1:0] mod_sum_q;
   logic [AdvanceW-1:0] advance_q;
   logic [LenW-1:0] chip_total_q;
+  logic [AdvanceW-1:0] void_code_q;
   logic [CarrPhaseW-1:0] void_phase_q;
   logic signed [CarrFreqW-1:0] void_rate_q;
 
@@ -402,8 +403,11 @@ module sx_corr_prep
 
     // A void visit of K blocks moves the code by 256 K C and the phase by
     // 64 K S (decimated) or 256 S (full rate), all products with K of 1 to 4
+    if (state_q == PrepPhase) begin
+      void_code_q <= AdvanceW'(code_rate) * AdvanceW'(visit_blocks_q) << 8;
+    end
     if (state_q == PrepVoidAdvance) begin
-      advance_q <= AdvanceW'(nco.code_frac) + (AdvanceW'(code_rate) * AdvanceW'(visit_blocks_q) << 8);
+      advance_q <= AdvanceW'(nco.code_frac) + void_code_q;
       void_phase_q <= {void_step, 6'b0} * CarrPhaseW'(visit_blocks_q);
       void_rate_q <= rate_wide * $signed({1'b0, visit_blocks_q});
     end

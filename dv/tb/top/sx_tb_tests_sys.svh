@@ -1213,19 +1213,18 @@ class sx_tb_test_search_cancel_fft extends sx_tb_test_search;
   endfunction
 endclass
 
-// Client 1 keeps its queue full, resubmits after every result, cancels and
-// resubmits, and cycles channel enables, while client 0 keeps one job queued.
-// The clients alternate, so every job captures its own snapshot (8 ms), and a
-// run of 200 jobs would take 1.6 s of simulated time. We run a few jobs, so
-// the share is within one job of the weight, and the error bound shrinks as
-// one job over the number of jobs. With equal weights and equal jobs client
-// 0's expected share of search time is one half. Client 0 then goes idle and
-// queues one job, which must start when the job in service ends.
+// Client 1 keeps its queue full, cancels and resubmits, resubmits after
+// every result and cycles channel enables. Client 0 queues one job while it
+// has nothing queued or running, during client 1's first job, and that job
+// must start as soon as client 1's job ends. The clients then take turns, so
+// every job captures its own 8 ms snapshot, and each job costs about 8.2 ms of
+// simulated time. We measure the share over these two jobs, which is good to
+// the difference of their lengths; the 200-job figures for weights 1:1 and
+// 3:1 come from the search unit bench, whose datapath does not capture.
 class sx_tb_test_search_fairness extends sx_tb_test_search;
-  int jobs_per_client = 2;
   longint first_submit;
+  longint idle_submit;
   real victim_share = -1.0;
-  bit idle_ok;
   int flooder_before_victim = -1;
   int cycled;
 
@@ -1247,8 +1246,8 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
     bit accepted;
     bit found;
     int slot;
-    int last_slot[2];
-    longint idle_submit;
+    int last_slot;
+    bit done = 1'b0;
     build(SigRandom);
     s = spec(1'b0, 1'b0, 1023, 1023, 2, 0.0, 0.0);
     s.add_satellite = 1'b0;
@@ -1264,19 +1263,21 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
     end
     env.ignore_client[1] = 1'b1;
 
-    // Flooder fills its queue, with a cancel and resubmit, then the victim queues
+    // Flooder fills its queue, cancels its last job and submits again
     first_submit = vifs.ctl.core_cycles;
-    for (int k = 0; k < 8; k++) submit_job(1, small_job(1), accepted, last_slot[1]);
-    cancel_job(1, last_slot[1], found);
+    for (int k = 0; k < 8; k++) submit_job(1, small_job(1), accepted, last_slot);
+    submit_job(1, small_job(1), accepted, slot);
+    sx_tb_log::check("queue full", !accepted, "a ninth job was queued");
+    cancel_job(1, last_slot, found);
     sx_tb_log::check("cancel of a queued job", found, "JOB_CANCEL of a queued job refused");
-    submit_job(1, small_job(1), accepted, last_slot[1]);
-    submit_job(0, small_job(0), accepted, last_slot[0]);
+    submit_job(1, small_job(1), accepted, slot);
+    sx_tb_log::check("resubmit after cancel", accepted, "resubmit after a cancel refused");
 
     fork
-      // Flooder: resubmit after each result, keep the queue full, cycle enables
+      // Flooder: resubmit after each result and cycle an enable
       begin
         int seen = 0;
-        while (got[0].size() < jobs_per_client) begin
+        while (!done) begin
           repeat (3000) @(posedge vifs.ctl.clk);
           env.poll(1);
           results(1, got[1]);
@@ -1284,79 +1285,58 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
             submit_job(1, small_job(1), accepted, slot);
             seen++;
           end
-          cycle(chans[cycled%2]);
-          cycled++;
-        end
-      end
-      // Victim: one more job queued behind each result
-      begin
-        int seen = 0;
-        while (got[0].size() < jobs_per_client) begin
-          repeat (3000) @(posedge vifs.ctl.clk);
-          env.poll(0);
-          results(0, got[0]);
-          while (seen < got[0].size()) begin
-            if (seen + 1 < jobs_per_client) submit_job(0, small_job(0), accepted, slot);
-            seen++;
+          if (cycled < 8) begin
+            cycle(chans[cycled%2]);
+            cycled++;
           end
         end
       end
+      // Victim: idle through the start of the flooder's job, then one job
+      begin
+        run_ms(1.0);
+        idle_submit = vifs.ctl.core_cycles;
+        submit_job(0, small_job(0), accepted, slot);
+        wait_results(0, 1, 20);
+        done = 1'b1;
+      end
     join
-    measure_share(got);
-
-    // Victim idle, then one job queued behind the flooder's running job
-    repeat (5000) @(posedge vifs.ctl.clk);
-    idle_submit = vifs.ctl.core_cycles;
-    submit_job(0, small_job(0), accepted, slot);
-    wait_results(0, jobs_per_client + 1, 40);
     env.poll(1);
     results(0, got[0]);
     results(1, got[1]);
-    if (got[0].size() > jobs_per_client) begin
-      longint done = got[0][jobs_per_client].landed;
+    if (got[0].size() > 0) begin
       flooder_before_victim = 0;
-      foreach (got[1][k])
-      if (!got[1][k].cancelled() && got[1][k].landed > idle_submit && got[1][k].landed < done)
-        flooder_before_victim++;
+      foreach (got[1][k]) begin
+        if (!got[1][k].cancelled() && got[1][k].landed > idle_submit &&
+            got[1][k].landed < got[0][0].landed)
+          flooder_before_victim++;
+      end
     end
     sx_tb_log::check("idle job starts next", flooder_before_victim == 1, $sformatf(
                      "%0d flooder jobs ended between the idle submit and the victim's result",
                      flooder_before_victim
                      ));
-    idle_ok = flooder_before_victim == 1;
+    measure_share(got);
     for (int k = 0; k < 8; k++) cancel_job(1, k, found);
     env.finish();
   endtask
 
   // Search time per job is the time since the previous job end of either
   // client, or since the first submit. Records of jobs removed from a queue
-  // ran no search and are left out.
+  // ran no search and are left out, and so are jobs after the victim's.
   function void measure_share(sx_tb_search_result got[2][$]);
-    longint ends[$];
-    bit owner[$];
+    longint last = first_submit;
     longint spent[2] = '{0, 0};
-    foreach (got[c])
-    foreach (got[c][k]) begin
-      if (got[c][k].cancelled()) continue;
-      ends.push_back(got[c][k].landed);
-      owner.push_back(1'(c));
-    end
-    for (int i = 0; i < ends.size(); i++) begin
-      for (int j = i + 1; j < ends.size(); j++) begin
-        if (ends[j] < ends[i]) begin
-          longint t = ends[i];
-          bit o = owner[i];
-          ends[i]  = ends[j];
-          owner[i] = owner[j];
-          ends[j]  = t;
-          owner[j] = o;
-        end
+    longint victim_end;
+    if (got[0].size() == 0) return;
+    victim_end = got[0][0].landed;
+    foreach (got[1][k]) begin
+      if (!got[1][k].cancelled() && got[1][k].landed < victim_end) begin
+        spent[1] += got[1][k].landed - last;
+        last = got[1][k].landed;
       end
     end
-    for (int i = 0; i < ends.size(); i++) begin
-      spent[owner[i]] += ends[i] - (i == 0 ? first_submit : ends[i-1]);
-    end
-    if (spent[0] + spent[1] > 0) victim_share = real'(spent[0]) / real'(spent[0] + spent[1]);
+    spent[0] = victim_end - last;
+    victim_share = real'(spent[0]) / real'(spent[0] + spent[1]);
     sx_tb_log::info($sformatf(
                     "search time: client 0 %0d cycles, client 1 %0d cycles, share %0.3f",
                     spent[0],
@@ -1369,7 +1349,7 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
     bit ok = victim_share >= 0.45 && victim_share <= 0.55;
     sx_tb_log::check("victim share", ok, $sformatf(
                      "client 0 share of search time %0.3f, weight share 0.5", victim_share));
-    return ok && idle_ok;
+    return ok && flooder_before_victim == 1 && cycled > 0;
   endfunction
 endclass
 

@@ -107,17 +107,19 @@ sys_search_handover    a detection handed over to a channel that then tracks
                        the model), and a second one refused by the spent quota
 sys_search_cancel_fft  a fine-frequency job cancelled inside its FFT, timed
                        from an identical job on the same snapshot
-sys_search_fairness    one client floods, resubmits after dispatch, cancels and
-                       resubmits and cycles enables, while the other keeps a job
-                       queued; its share of search time and the start of a job
-                       queued while idle
+sys_search_fairness    one client fills its queue, cancels and resubmits,
+                       resubmits after each result and cycles enables, while
+                       the other queues a job from idle: that job starts next
+                       and the share of search time is one half
 =====================  ==========================================================
 
 At the top level the two clients take turns, so every search job captures
-its own 8 ms snapshot. ``sys_search_fairness`` therefore runs a few jobs, and
-its share is only good to one job over the number of jobs. The 200-job
-figures for both weight settings come from the ``search_unit`` bench, whose
-datapath stand-in does not capture.
+its own 8 ms snapshot and takes about 8.2 ms of simulated time.
+``sys_search_fairness`` therefore runs the flooder's first job and the job
+the other client queues from idle during it, and its share is only good to
+the difference of the two job lengths. The 200-job figures for both weight
+settings come from the ``search_unit`` bench, whose datapath stand-in does
+not capture.
 
 Invariant checkers
 ------------------

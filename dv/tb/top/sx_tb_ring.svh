@@ -20,19 +20,15 @@ class sx_tb_record;
   endfunction
 
   function int epoch9();
-    return int'(data[31:23]);
+    return int'(data[40:32]);
   endfunction
 
-  // The raw dump record carries only the low epoch bits and no skipped
-  // count, so the scoreboard fills in the model's count of the matched dump
-  longint model_skipped;
-
   function longint epoch();
-    return longint'(data[31:23]);
+    return longint'(data[63:32]);
   endfunction
 
   function longint skipped();
-    return model_skipped;
+    return longint'(data[79:64]);
   endfunction
 
   function bit gap();
@@ -73,7 +69,7 @@ class sx_tb_record;
     case (kind())
       RecRawDump: begin
         return $sformatf(
-            "raw dump ch %0d gen %0d epoch9 %0d N %0d inv %0d sat %0d span %0d ovr %0d gap %0d P(%0d,%0d)",
+            "raw dump ch %0d gen %0d epoch9 %0d N %0d inv %0d sat %0d span %0d part %0d gap %0d P(%0d,%0d)",
             chan(),
             gen(),
             epoch9(),
@@ -84,10 +80,10 @@ class sx_tb_record;
             data[8],
             data[4],
             $signed(
-                data[32+48*4+:24]
+                data[80+48*taps()+:24]
             ),
             $signed(
-                data[32+48*4+24+:24]
+                data[104+48*taps()+:24]
             )
         );
       end

@@ -52,8 +52,11 @@ short visit of a moved decimated channel.
 
 `sx_ref_dump` holds `dump_t d`, prints it with `sprint()` and encodes it with
 `raw_record(bit gap, bit overrun, chan_t rel_chan)` as the 512-bit type 3
-record. `sx_ref_records::event_record(kind, count, index, gap)` gives a type 5
-record.
+record, with the full epoch count and the skipped count in its header
+(`overrun` is no longer part of the layout and is ignored). A pilot channel at
+N = 4 has a second record, `raw_second_record(rel_chan)`, when
+`has_second_record()` is set. `sx_ref_records::event_record(kind, count,
+index, gap)` gives a type 5 record.
 
 ### Channel: `sx_ref_channel`
 

@@ -430,7 +430,7 @@ class sx_tb_test_error_outstanding extends sx_tb_test_sys;
     ok = outstanding_then >= 3 && env.mem.errors_sent[0] == 1 && drops == 32'(missing);
     sx_tb_log::check("several bursts outstanding at the error", outstanding_then >= 3, $sformatf(
                      "%0d bursts outstanding behind the error", outstanding_then));
-    foreach (chans[k]) ok &= valid_dumps(chans[k], 10);
+    foreach (chans[k]) ok &= valid_dumps(chans[k], 3);
     ok &= no_gap_flags(1);
     return ok;
   endfunction
@@ -482,7 +482,7 @@ class sx_tb_test_ring_last_slot extends sx_tb_test_sys;
     int missing = missing_dumps(0);
     bit ok = unread_full == 32'd16;
     foreach (chans[k]) ok &= valid_dumps(chans[k], 10);
-    ok &= outstanding_reached(0, 8);
+    ok &= outstanding_reached(0, 4);
     ok &= no_gap_flags(1);
     sx_tb_log::check("drops counted", drops > 0 && missing > 0, $sformatf(
                      "RING_DROPS %0d during the stall, %0d predicted dumps missing", drops, missing

@@ -5,7 +5,7 @@
 // A dump's epoch count is the previous dump's plus one plus the dump's own
 // skipped count, which only a span dump can carry.
 class sx_tb_epoch_check;
-  localparam longint RecEpochMask = 64'h1FF;
+  localparam longint RecEpochMask = 64'hFFFF_FFFF;
 
   static function void check(sx_tb_chan ch);
     int prev_gen = -1;

@@ -749,7 +749,6 @@ class sx_tb_env;
                    $signed(want[104+48*j+:24]));
         end
       end
-      rec.model_skipped = longint'(ch.expected[at].d.skipped);
       if (ch.expected[at].has_second_record() && !drop_tolerant[ch.client]) begin
         bit [RecordW-1:0] second_want = ch.expected[at].raw_second_record(chan_t'(ch.rel));
         bit [RecordW-1:0] second_got = '0;

@@ -23,16 +23,12 @@ class sx_tb_record;
     return int'(data[40:32]);
   endfunction
 
-  // The raw dump record carries only the low epoch bits and no skipped
-  // count, so the scoreboard fills in the model's count of the matched dump
-  longint model_skipped;
-
   function longint epoch();
-    return longint'(data[31:23]);
+    return longint'(data[63:32]);
   endfunction
 
   function longint skipped();
-    return model_skipped;
+    return longint'(data[79:64]);
   endfunction
 
   function bit gap();

@@ -277,7 +277,7 @@ offset   name        kind        fields
 0x18     INIT_FRAC   structural  [31:0] initial code fraction
 0x1C     INIT_CARR   structural  [31:0] initial carrier phase
 0x20     START       structural  [31:0] start block
-0x40     TRACK       live        [2:0] ``N``, [7:3] coherent epochs ``K`` (1 to 20), [8] raw dump records
+0x40     TRACK       live        [2:0] ``N``, [7:3] coherent epochs ``K`` (1 to 20), [8] raw dump records, [13:9] interval offset
 0x44     LOOP        live        see below
 0x48     LOOP_BW     live        see below
 0x80     FREQ_LO     control     [31:0] carrier frequency bits 31:0

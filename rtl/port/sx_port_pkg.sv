@@ -77,7 +77,7 @@ package sx_port_pkg;
   localparam logic [LiteDataW-1:0] SecReserved = 32'hF000_8000;
   localparam logic [LiteDataW-1:0] DumpReserved = 32'hFFFF_C000;
   localparam logic [LiteDataW-1:0] InitCodeReserved = 32'hF000_C000;
-  localparam logic [LiteDataW-1:0] TrackReserved = 32'hFFFF_FE00;
+  localparam logic [LiteDataW-1:0] TrackReserved = 32'hFFFF_C000;
   localparam logic [LiteDataW-1:0] FreqHiReserved = 32'hFFFF_0000;
   localparam logic [LiteDataW-1:0] CodeRateReserved = 32'hF800_0000;
   localparam logic [LiteDataW-1:0] LoopReserved = 32'hF000_0000;

@@ -192,6 +192,8 @@
 #define SX_TRACK_K_SHIFT 3u
 #define SX_TRACK_K_MASK 0xF8u
 #define SX_TRACK_RAW (1u << 8)
+#define SX_TRACK_OFFSET_SHIFT 9u
+#define SX_TRACK_OFFSET_MASK 0x3E00u
 #define SX_LOOP_CLOSED (1u << 0)
 #define SX_LOOP_THIRD (1u << 1)
 #define SX_LOOP_FLL (1u << 2)

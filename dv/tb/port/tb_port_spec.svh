@@ -129,7 +129,7 @@ function automatic logic [31:0] page_reserved(logic [7:0] offset);
     8'h0C:   return 32'hF000_8000;
     8'h10:   return 32'hFFFF_C000;
     8'h14:   return 32'hF000_C000;
-    8'h40:   return 32'hFFFF_FE00;
+    8'h40:   return 32'hFFFF_C000;
     8'h44:   return 32'hF000_0000;
     8'h48:   return 32'hC000_0000;
     8'h84:   return 32'hFFFF_0000;

@@ -4,6 +4,8 @@ module tb_regs_header;
   import sx_pkg::*;
   import sx_port_pkg::*;
 
+  cfg_t track_probe;
+
   import "DPI-C" function int sx_header_count();
   import "DPI-C" function string sx_header_name(int index);
   import "DPI-C" function longint unsigned sx_header_value(int index);
@@ -243,6 +245,8 @@ module tb_regs_header;
     want["SX_TRACK_K_SHIFT"] = TrackKLsb;
     want["SX_TRACK_K_MASK"] = field(TrackKW, TrackKLsb);
     want["SX_TRACK_RAW"] = bit_at(TrackKLsb + TrackKW);
+    want["SX_TRACK_OFFSET_SHIFT"] = TrackKLsb + TrackKW + 1;
+    want["SX_TRACK_OFFSET_MASK"] = field($bits(track_probe.coh_offset), TrackKLsb + TrackKW + 1);
     want["SX_LOOP_CLOSED"] = loop_mask(0);
     want["SX_LOOP_THIRD"] = loop_mask(1);
     want["SX_LOOP_FLL"] = loop_mask(2);

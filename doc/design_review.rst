@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan later added the cases
-R1 to R5, and a review of the later changes added 15 to 22. The table keeps each fault, the fix now in the design and the test
-that covers it. A test marked *not yet written* belongs to a unit that is not
-part of the block yet.
+R1 to R5, and a review of the later changes added 15 to 23. The table keeps
+each fault, the fix now in the design and the test that covers it. A test
+marked *not yet written* belongs to a feature that is not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -78,7 +78,9 @@ part of the block yet.
      - serious
      - An emptied queue keeps debt and drops only credit; each idle job
        boundary pays off one quantum, and the quantum covers a maximal job.
-     - Fairness test over 200 jobs: not yet written.
+     - ``search_unit`` (200 jobs at weights 1:1 and 3:1 with a stand-in
+       datapath, the idle client's start delay) and ``sys_search_fairness``
+       (one job of each client at the top level).
    * - 8
      - At full load one advance-only round per void block leaves dumps late,
        and a gap over 148 blocks overwrites valid blocks.
@@ -92,7 +94,9 @@ part of the block yet.
      - serious
      - The snapshot is tagged with client and capture number, and a reuse
        with another tag captures anew.
-     - Interleaved capture and reuse: not yet written.
+     - ``search_unit`` (tags of interleaved capture and reuse jobs of both
+       clients, with a stand-in datapath). No top-level test interleaves
+       them.
    * - 10
      - A channel enabled after a tick gets a record with its old satellite's
        latch, or a disabled channel stalls the tick.
@@ -167,7 +171,9 @@ part of the block yet.
      - The snapshot tap carries a cut strobe. A capture that sees a gap or a
        restart ends the job with an invalid-snapshot result, no hand-over,
        and clears the snapshot tag.
-     - Capture cut test: not yet written (search engine not built).
+     - ``search_core_unit`` (a cut during capture gives an invalid
+       snapshot) and ``search_unit`` (the tag is cleared and no hand-over
+       is made).
    * - 15
      - After a span the preparation dumps the epoch in progress and the same
        visit's compute dumps again, so a gap gives up to 190 dumps in one
@@ -179,6 +185,16 @@ part of the block yet.
        The engine asserts one dump per visit.
      - ``corr_prep_unit`` (skipped counts), ``corr_unit`` (no two-dump
        visit), ``overflow_short`` and ``overflow_long``.
+   * - 16
+     - Client 1 puts its ring in memory that answers after 2,000 cycles. With
+       one pool of 16 credits its bursts hold most of them, and a peak round
+       of client 0 drops about 34 of 60 records.
+     - serious
+     - Sixteen credits per client with one AWID each, and round robin only
+       among clients that hold a free credit. The interconnect must not stall
+       the shared W channel for one client's target.
+     - ``port_unit`` (slow client 1 beside client 0 at peak load) and
+       ``sys_slow_client``.
    * - 17
      - One command number gates the frequency and the slew, so a frequency
        write after a slew repeats the slew, and 2^w writes between two visits
@@ -197,6 +213,16 @@ part of the block yet.
        channel's control words in the loop mode in force when it executes,
        with status stale.
      - ``sched_unit`` (drops in both modes).
+   * - 19
+     - A ring of 16 records has 10 committed and 6 in flight. Judged on the
+       committed pointer, 6 slots look free and the next burst overwrites an
+       unread record.
+     - serious
+     - Ring full is judged on an issue pointer that counts bursts in flight.
+       A restart after a halt waits for the last response and rewinds the
+       issue pointer to the committed one.
+     - ``port_unit`` (no unread record overwritten), ``sys_ring_last_slot``
+       and ``sys_error_outstanding``.
    * - 20
      - Phase counts change when a move is issued, so an enable joins the phase
        that the moved channel still visits and a round reaches 97 visits.
@@ -221,3 +247,10 @@ part of the block yet.
      - One short visit of one to three blocks in the new phase, which adds
        k/4 of the decimated rate step.
      - ``corr_unit`` (short case), ``corr_prep_unit``, ``sched_unit``.
+   * - 23
+     - A tick's batch of up to 94 records on top of peak dump traffic would
+       need a record FIFO of that depth.
+     - minor
+     - Tick records are built from the tick latch store at the pace the bus
+       allows.
+     - Not yet covered: the measurement tick is not issued yet.

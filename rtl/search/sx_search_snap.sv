@@ -154,11 +154,15 @@ module sx_search_snap
   end
 
   // RAM port
+  // No request leaves while the core reset is low, so the RAM never sees the
+  // capture flops before reset has reached them.
   always_comb begin
     ram_req  = 1'b0;
     ram_we   = 1'b0;
     ram_addr = stream_addr_q;
-    if (cap_write_q) begin
+    if (!rst_ni) begin
+      ram_req = 1'b0;
+    end else if (cap_write_q) begin
       ram_req  = 1'b1;
       ram_we   = 1'b1;
       ram_addr = cap_addr_q;

@@ -223,9 +223,24 @@ when the test fails on its own checks, assertions or cycle watchdog; a build
 error or a wall-clock timeout is not a kill. Each unit's rows join CI once its
 own tests pass.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on every ``dv/formal/<name>/<name>.sby`` and
+fails unless each proof ends in a pass. ``fifo`` proves, by k-induction and
+so for every depth of trace, that ``sx_fifo`` at a depth of three loses,
+duplicates and reorders nothing and that its count matches its contents.
+The ordering checker ``sx_fifo_order_check`` watches one push chosen by the
+solver and requires that exactly that entry leaves at the matching pop. The
+same checker, with its properties written as concurrent assertions, runs in
+the ``fifo`` testbench on every ``2^(w+1)``-th push of each configuration.
+The harness adds induction invariants that tie the pointers to the push and
+pop counts.
+
 Not yet verified
 ----------------
 
-The measurement tick, decimated-phase rebalancing, the discriminators, the
-loop engine and the search engine are not built, so their tests are missing
-(see :doc:`design_review`). No coverage figure and no formal proof exist yet.
+The measurement tick is not built, so findings 10 and 23 and the tick
+invariant have no test (see :doc:`design_review`). Only the FIFO has a formal
+proof. The ordering and ownership rules of the record path, the command port
+and the job queues are checked by simulation only.

@@ -20,7 +20,7 @@ MACRO_BB := syn/asap7_macros_bb.v
 SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
   --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2
 
-.PHONY: all lint elab test build format clean mutants formal
+.PHONY: all lint elab test build format clean mutants formal coverage
 
 all: lint elab test
 
@@ -49,6 +49,11 @@ build:
 	@mkdir -p build/$(TB)
 	$(VERILATOR) $(SIM_FLAGS) --Mdir build/$(TB) -o sim --top-module tb_$(TB) \
 	  -f dv/tb/$(TB)/tb.f $(WAIVERS)
+
+# Line, branch and cover-point coverage of rtl/ over dv/tests.list (TESTS="a b" for a subset)
+TESTS ?=
+coverage:
+	python3 dv/coverage/coverage.py -j $(JOBS) --flags "$(SIM_FLAGS)" $(TESTS)
 
 format:
 	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace \

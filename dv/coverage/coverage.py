@@ -3,12 +3,14 @@
 
 import argparse
 import collections
-import concurrent.futures
+import itertools
 import os
 import pathlib
+import queue
 import shlex
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -59,7 +61,8 @@ def build(bench, flags, jobs, timeout):
     mdir = COV_DIR / bench
     log = LOG_DIR / f"build_{bench}.log"
     command = (["nice", os.environ.get("VERILATOR", "verilator")] + flags +
-               ["--coverage-line", "--coverage-user", "-j", str(jobs), "--Mdir", str(mdir),
+               ["--coverage-line", "--coverage-user", "-j", str(jobs), "--build-jobs", str(jobs),
+                "--Mdir", str(mdir),
                 "-o", "sim", "--top-module", f"tb_{bench}", "-f", f"dv/tb/{bench}/tb.f",
                 "rtl/lint/verilator.vlt"])
     with log.open("w") as handle:
@@ -209,6 +212,73 @@ def report(points, exclusions, tests, failures, unknown_rtl):
     return percent, total, covers, problems
 
 
+def simulated_time(test):
+    """The +limit_us of a test, to start the longest ones first."""
+    limits = [arg.split("=", 1)[1] for arg in test[2:] if arg.startswith("+limit_us=")]
+    return int(limits[0]) if limits and limits[0].isdigit() else 0
+
+
+def run_all(benches, tests, flags, args):
+    """After the top bench, builds and tests share one pool of single-job workers.
+
+    A bench's tests are queued as soon as it is built. The unit benches and
+    their short tests go ahead of the top-level tests, so a run cut short
+    still has every unit bench in its figures.
+    """
+    work = queue.PriorityQueue()
+    results = queue.Queue()
+    order = itertools.count()
+
+    def build_task(bench):
+        start = time.monotonic()
+        built = build(bench, flags, args.jobs if bench == "top" else 1, args.build_timeout)
+        state = "BUILT" if built else "BUILD FAILED"
+        print(f"{state} {bench} ({time.monotonic() - start:.0f} s)", flush=True)
+        for test in tests:
+            if test[1] != bench:
+                continue
+            if not built:
+                results.put((test[0], "build failed", 0.0))
+            elif args.resume and (DATA_DIR / f"{test[0]}.dat").exists():
+                results.put((test[0], "", -1.0))
+            else:
+                work.put((2 if bench == "top" else 0, next(order), run_task, test))
+
+    def run_task(test):
+        results.put(run(test, args.timeout))
+
+    def worker():
+        while True:
+            _, _, task, item = work.get()
+            if task is None:
+                return
+            task(item)
+
+    # The top bench is the largest build, so it builds alone on every job
+    if "top" in benches:
+        build_task("top")
+    for bench in benches:
+        if bench != "top":
+            work.put((1, next(order), build_task, bench))
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    failures = []
+    for _ in tests:
+        name, reason, elapsed = results.get()
+        if reason:
+            failures.append((name, reason))
+        if elapsed < 0:
+            print(f"KEPT  {name} (data of an earlier pass)", flush=True)
+            continue
+        state = "FAIL" if reason else "PASS"
+        detail = f" {reason}, build/cov/logs/{name}.log" if reason else ""
+        print(f"{state:5} {name} ({elapsed:.0f} s){detail}", flush=True)
+    for _ in threads:
+        work.put((9, next(order), None, None))
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", "--jobs", type=int, default=3, help="parallel tests and build jobs")
@@ -217,6 +287,8 @@ def main():
     parser.add_argument("--flags", default="", help="Verilator flags of the simulation build")
     parser.add_argument("--no-run", action="store_true",
                         help="report from the data files already in build/cov/data")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the data file of a test that passed in an earlier run")
     parser.add_argument("names", nargs="*", help="run only these tests")
     args = parser.parse_args()
 
@@ -244,28 +316,10 @@ def main():
     # Top-level tests are the longest, so they are queued first
     benches = list(dict.fromkeys(test[1] for test in tests))
     benches.sort(key=lambda bench: bench != "top")
-    tests.sort(key=lambda test: test[1] != "top")
+    tests.sort(key=lambda test: (test[1] != "top", -simulated_time(test)))
     failures = []
     if not args.no_run:
-        flags = shlex.split(args.flags)
-        # Each build already uses every job
-        built = {}
-        for bench in benches:
-            start = time.monotonic()
-            built[bench] = build(bench, flags, args.jobs, args.build_timeout)
-            state = "BUILT" if built[bench] else "BUILD FAILED"
-            print(f"{state} {bench} ({time.monotonic() - start:.0f} s)", flush=True)
-        runnable = [test for test in tests if built[test[1]]]
-        failures += [(test[0], "build failed") for test in tests if not built[test[1]]]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = [pool.submit(run, test, args.timeout) for test in runnable]
-            for future in concurrent.futures.as_completed(futures):
-                name, reason, elapsed = future.result()
-                if reason:
-                    failures.append((name, reason))
-                state = "FAIL" if reason else "PASS"
-                detail = f" {reason}, build/cov/logs/{name}.log" if reason else ""
-                print(f"{state:5} {name} ({elapsed:.0f} s){detail}", flush=True)
+        failures += run_all(benches, tests, shlex.split(args.flags), args)
     data = []
     for test in tests:
         path = DATA_DIR / f"{test[0]}.dat"

@@ -209,6 +209,61 @@ when the test fails on its own checks, assertions or cycle watchdog; a build
 error or a wall-clock timeout is not a kill. Each unit's rows join CI once its
 own tests pass.
 
+Coverage
+--------
+
+``make coverage`` builds every bench of ``dv/tests.list`` again with
+Verilator line and user coverage (``--coverage-line --coverage-user``) into
+``build/cov/<bench>``, so the builds of ``make test`` are left alone. It runs
+every test of the list with the plusargs, seeds and pass rule of ``make test``,
+except the tests in ``dv/known_issues.list``, because a failing test does not
+show that the lines it reached work. ``verilator_coverage`` merges the data
+files of the passing tests, and ``dv/coverage/coverage.py`` counts the points
+of every file under ``rtl/``. The report goes to ``build/cov/report.txt`` and
+the annotated sources to ``build/cov/annotated``.
+
+A point is one block of lines or one arm of an ``if``, ``case`` or ``?:`` at
+one place in the source. The instances of a module are summed, so a point
+counts as hit when any instance reaches it. Testbench and model files are not
+counted. The cover points are the ``SX_COVER`` properties of the RTL.
+
+The target fails when a test fails or does not build, when a step cannot run,
+when the total after exclusions is below 90%, when a cover point is never hit,
+or when an exclusion row no longer matches the RTL (no point in its range). For a quick run, ``make coverage JOBS=3 TESTS="corr_unit
+sched_unit"`` takes a subset, and the figures then cover that subset only.
+``coverage.py --resume`` keeps the data of tests that passed in an earlier run
+and should only be used while the RTL is unchanged.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` holds one row per excluded line range (file,
+line or first-last, reason). The rows are applied when the figure is
+computed, and the RTL carries no coverage pragma. We only exclude lines that
+no stimulus can reach.
+
+======================================  ===================================================
+lines                                   reason
+======================================  ===================================================
+``sx_ram_1p.sv`` 34-87,                 the macro catalogues (``kind_depth`` to
+``sx_ram_1r1w.sv`` 36-58                ``best_kind``) are constant functions of the
+                                        macro build, evaluated at elaboration only
+the ``default`` arm of the state case   the case names every state that is ever
+in ``sx_corr``, ``sx_corr_span``,       assigned, so only an unused encoding of the
+``sx_sched_balance``, ``sx_disc_code``, state register reaches the arm
+``sx_disc_update``, ``sx_loop``,
+``sx_loop_calc``, ``sx_search``,
+``sx_search_core``, ``sx_search_fft``,
+``sx_search_fine``, ``sx_search_refine``
+and ``sx_search_handover``
+the ``default`` arm of the table in     the table lists all 64 values of the 6-bit
+``sx_loop_log``                         mantissa
+======================================  ===================================================
+
+With random initial state a combinational ``default`` arm can be evaluated
+before reset is applied. The report lists such hits on excluded lines
+separately, and they do not fail the target.
+
 Not yet verified
 ----------------
 

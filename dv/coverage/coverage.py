@@ -151,6 +151,7 @@ def report(points, exclusions, tests, failures, unknown_rtl):
     covers = []
     used_rows = collections.Counter()
     problems = []
+    notes = []
     for (path, line, column, kind, arm), count in sorted(points.items()):
         if kind == "v_user":
             covers.append((path, line, arm, count))
@@ -161,7 +162,7 @@ def report(points, exclusions, tests, failures, unknown_rtl):
             used_rows[row[4]] += 1
             entry[2] += 1
             if count:
-                problems.append(f"{path}:{line} is excluded (exclusions.tsv:{row[4]}) but was hit")
+                notes.append(f"{path}:{line} is excluded (exclusions.tsv:{row[4]}) but was hit")
             continue
         entry[1] += 1
         if count:
@@ -205,6 +206,10 @@ def report(points, exclusions, tests, failures, unknown_rtl):
     for path, (_, _, _, missed) in ranked:
         if missed:
             out.append(f"  {path}: {' '.join(missed)}")
+    # Random initial state can take a combinational default arm before reset
+    if notes:
+        out += ["", "excluded points that were hit (check their reasons):"]
+        out += [f"  {note}" for note in notes]
     if problems:
         out += ["", "exclusion problems:"] + [f"  {problem}" for problem in problems]
     (COV_DIR / "report.txt").write_text("\n".join(out) + "\n")

@@ -242,23 +242,22 @@ line or first-last, reason). The rows are applied when the figure is
 computed, and the RTL carries no coverage pragma. We only exclude lines that
 no stimulus can reach.
 
-======================================  ===================================================
-lines                                   reason
-======================================  ===================================================
-``sx_ram_1p.sv`` 34-87,                 the macro catalogues (``kind_depth`` to
-``sx_ram_1r1w.sv`` 36-58                ``best_kind``) are constant functions of the
-                                        macro build, evaluated at elaboration only
-the ``default`` arm of the state case   the case names every state that is ever
-in ``sx_corr``, ``sx_corr_span``,       assigned, so only an unused encoding of the
-``sx_sched_balance``, ``sx_disc_code``, state register reaches the arm
-``sx_disc_update``, ``sx_loop``,
-``sx_loop_calc``, ``sx_search``,
-``sx_search_core``, ``sx_search_fft``,
-``sx_search_fine``, ``sx_search_refine``
-and ``sx_search_handover``
-the ``default`` arm of the table in     the table lists all 64 values of the 6-bit
-``sx_loop_log``                         mantissa
-======================================  ===================================================
+=====================  ==========================================================
+excluded               reason
+=====================  ==========================================================
+macro catalogues       ``kind_depth`` to ``best_kind`` in ``sx_ram_1p`` (lines
+                       34-87) and ``sx_ram_1r1w`` (lines 36-58) are constant
+                       functions of the macro build, evaluated at elaboration only
+state-case defaults    the state case of ``sx_corr``, ``sx_corr_span``,
+                       ``sx_sched_balance``, ``sx_disc_code``, ``sx_disc_update``,
+                       ``sx_loop``, ``sx_loop_calc``, ``sx_search``,
+                       ``sx_search_core``, ``sx_search_fft``, ``sx_search_fine``,
+                       ``sx_search_refine`` and ``sx_search_handover`` names every
+                       state that is ever assigned, so only an unused encoding of
+                       the state register reaches its ``default`` arm
+log table default      the table in ``sx_loop_log`` lists all 64 values of the
+                       6-bit mantissa
+=====================  ==========================================================
 
 With random initial state a combinational ``default`` arm can be evaluated
 before reset is applied. The report lists such hits on excluded lines

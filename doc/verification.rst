@@ -255,8 +255,9 @@ state-case defaults    the state case of ``sx_corr``, ``sx_corr_span``,
                        ``sx_search_refine`` and ``sx_search_handover`` names every
                        state that is ever assigned, so only an unused encoding of
                        the state register reaches its ``default`` arm
-log table default      the table in ``sx_loop_log`` lists all 64 values of the
-                       6-bit mantissa
+table defaults         the tables in ``sx_loop_log`` (log mantissa) and
+                       ``sx_search_fft`` (twiddles) list all 64 values of their
+                       6-bit index
 =====================  ==========================================================
 
 With random initial state a combinational ``default`` arm can be evaluated

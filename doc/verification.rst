@@ -264,6 +264,37 @@ With random initial state a combinational ``default`` arm can be evaluated
 before reset is applied. The report lists such hits on excluded lines
 separately, and they do not fail the target.
 
+Results
+~~~~~~~
+
+The figures below come from ``make coverage JOBS=3`` over the whole list (47
+tests, ten known issues left out), with the report recomputed by
+``dv/coverage/coverage.py --no-run`` on that run's data after the last
+exclusion rows were added. The target failed in that run, because
+``sys_search_handover`` (a refused hand-over record) and ``reset_core`` (the
+snapshot RAM's ``AddrInRange`` assertion at 873 ps) did not pass, so their
+data are missing from the figures.
+
+==========  ==========  ==========
+unit        points      line %
+==========  ==========  ==========
+common      94          100.0
+corr        484         97.7
+disc        253         99.6
+ingest      91          100.0
+loop        350         97.1
+port        413         99.3
+sched       272         99.3
+search      851         98.1
+total       2,808       98.5
+==========  ==========  ==========
+
+The one cover point, ``LossOfLockRaised`` in ``sx_loop``, was hit. Note that
+``sx_ingest``, ``sx_sched`` and ``sx_top`` hold only instances and continuous
+assignments, so they have no points. In ``sx_corr_lanes`` the arms of
+``lane_multiple`` are never counted although they run on every setup, because
+Verilator unrolls the lane loop and folds the case for each constant lane.
+
 Not yet verified
 ----------------
 

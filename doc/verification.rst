@@ -229,8 +229,9 @@ counted. The cover points are the ``SX_COVER`` properties of the RTL.
 
 The target fails when a test fails or does not build, when a step cannot run,
 when the total after exclusions is below 90%, when a cover point is never hit,
-or when an exclusion row no longer matches the RTL (no point in its range). For a quick run, ``make coverage JOBS=3 TESTS="corr_unit
-sched_unit"`` takes a subset, and the figures then cover that subset only.
+or when an exclusion row no longer matches the RTL (no point in its range).
+For a quick run, ``make coverage JOBS=3 TESTS="corr_unit sched_unit"`` takes a
+subset, and the figures then cover that subset only.
 ``coverage.py --resume`` keeps the data of tests that passed in an earlier run
 and should only be used while the RTL is unchanged.
 

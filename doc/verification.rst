@@ -223,6 +223,93 @@ when the test fails on its own checks, assertions or cycle watchdog; a build
 error or a wall-clock timeout is not a kill. Each unit's rows join CI once its
 own tests pass.
 
+Coverage
+--------
+
+``make coverage`` builds every bench of ``dv/tests.list`` again with
+Verilator line and user coverage (``--coverage-line --coverage-user``) into
+``build/cov/<bench>``, so the builds of ``make test`` are left alone. It runs
+every test of the list with the plusargs, seeds and pass rule of ``make test``,
+except the tests in ``dv/known_issues.list``, because a failing test does not
+show that the lines it reached work. ``verilator_coverage`` merges the data
+files of the passing tests, and ``dv/coverage/coverage.py`` counts the points
+of every file under ``rtl/``. The report goes to ``build/cov/report.txt`` and
+the annotated sources to ``build/cov/annotated``.
+
+A point is one block of lines or one arm of an ``if``, ``case`` or ``?:`` at
+one place in the source. The instances of a module are summed, so a point
+counts as hit when any instance reaches it. Testbench and model files are not
+counted. The cover points are the ``SX_COVER`` properties of the RTL.
+
+The target fails when a test fails or does not build, when a step cannot run,
+when the total after exclusions is below 90%, when a cover point is never hit,
+or when an exclusion row no longer matches the RTL (no point in its range).
+For a quick run, ``make coverage JOBS=3 TESTS="corr_unit sched_unit"`` takes a
+subset, and the figures then cover that subset only.
+``coverage.py --resume`` keeps the data of tests that passed in an earlier run
+and should only be used while the RTL is unchanged.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` holds one row per excluded line range (file,
+line or first-last, reason). The rows are applied when the figure is
+computed, and the RTL carries no coverage pragma. We only exclude lines that
+no stimulus can reach.
+
+=====================  ==========================================================
+excluded               reason
+=====================  ==========================================================
+macro catalogues       ``kind_depth`` to ``best_kind`` in ``sx_ram_1p`` (lines
+                       34-87) and ``sx_ram_1r1w`` (lines 36-58) are constant
+                       functions of the macro build, evaluated at elaboration only
+state-case defaults    the state case of ``sx_corr``, ``sx_corr_span``,
+                       ``sx_sched_balance``, ``sx_disc_code``, ``sx_disc_update``,
+                       ``sx_loop``, ``sx_loop_calc``, ``sx_search``,
+                       ``sx_search_core``, ``sx_search_fft``, ``sx_search_fine``,
+                       ``sx_search_refine`` and ``sx_search_handover`` names every
+                       state that is ever assigned, so only an unused encoding of
+                       the state register reaches its ``default`` arm
+table defaults         the tables in ``sx_loop_log`` (log mantissa) and
+                       ``sx_search_fft`` (twiddles) list all 64 values of their
+                       6-bit index
+=====================  ==========================================================
+
+With random initial state a combinational ``default`` arm can be evaluated
+before reset is applied. The report lists such hits on excluded lines
+separately, and they do not fail the target.
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage JOBS=3`` over the whole list (47
+tests, ten known issues left out), with the report recomputed by
+``dv/coverage/coverage.py --no-run`` on that run's data after the last
+exclusion rows were added. The target failed in that run, because
+``sys_search_handover`` (a refused hand-over record) and ``reset_core`` (the
+snapshot RAM's ``AddrInRange`` assertion at 873 ps) did not pass, so their
+data are missing from the figures.
+
+==========  ==========  ==========
+unit        points      line %
+==========  ==========  ==========
+common      94          100.0
+corr        484         97.7
+disc        253         99.6
+ingest      91          100.0
+loop        350         97.1
+port        413         99.3
+sched       272         99.3
+search      851         98.1
+total       2,808       98.5
+==========  ==========  ==========
+
+The one cover point, ``LossOfLockRaised`` in ``sx_loop``, was hit. Note that
+``sx_ingest``, ``sx_sched`` and ``sx_top`` hold only instances and continuous
+assignments, so they have no points. In ``sx_corr_lanes`` the arms of
+``lane_multiple`` are never counted although they run on every setup, because
+Verilator unrolls the lane loop and folds the case for each constant lane.
+
 Formal proofs
 -------------
 
@@ -242,5 +329,6 @@ Not yet verified
 
 The measurement tick is not built, so findings 10 and 23 and the tick
 invariant have no test (see :doc:`design_review`). Only the FIFO has a formal
-proof. The ordering and ownership rules of the record path, the command port
+proof. ``make coverage`` is not part of CI, because it repeats every test
+with instrumented builds and would double the time of a CI run. The ordering and ownership rules of the record path, the command port
 and the job queues are checked by simulation only.

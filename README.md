@@ -2,27 +2,37 @@
 
 Shaoxing-GNSS is a 128-channel L1-band GNSS tracking and search baseband in
 SystemVerilog. Two isolated software clients share it: each has its own
-register port, channels, code memory, quota and record ring, and neither can
-see or slow the other. This release contains the sample ingest, the scheduler,
-the replica and correlator engine and the client ports, running end to end
-from the front-end port to raw dump records in system memory. The
-discriminators, the loop engine and the search engine are not built yet (see
-the known issues).
+register port, channels, code memory, quota, search queue and record ring,
+and neither can see or slow the other. All seven units are in the top level:
+the sample ingest, the scheduler, the replica and correlator engine, the code
+and carrier discriminators, the loop engine, the search engine and the client
+ports. The measurement tick is not issued yet (see the known issues).
 
 ```
- fe_clk_i                          clk_i (572.88 MHz)
- 4-bit I/Q --> sx_ingest ------> raw and decimated rings ---------+
-               async FIFO,       block posts                      |
-               sample counter         |                           v
-                                      v                  +----------------+
- s0_ AXI4-Lite --+            +-------------+  visits    |    sx_corr     |
-                 |  commands  |  sx_sched   | ---------> | NCO, code mem, |
- s1_ AXI4-Lite --+--> sx_port | contexts,   | <--------- | 10 correlators |
-                 |            | rounds,     |  writeback | x 8 lanes      |
- irq_o <---------+            | admission   |            +----------------+
-                 |            +-------------+                   | dumps
- m_ AXI4 <-------+<---------------------------------------------+
- (records)        record FIFOs, one ring per client
+ fe_clk_i                      clk_i (572.88 MHz)
+ 4-bit I/Q --> sx_ingest ----> raw and decimated rings -----------+
+               async FIFO,     block posts     snapshot tap       |
+               sample counter       |               |             v
+                                    v               |     +----------------+
+ s0_ AXI4-Lite --+          +-------------+ visits  |     |    sx_corr     |
+                 | commands |  sx_sched   | ------------> | NCO, code mem, |
+ s1_ AXI4-Lite --+-> sx_port| contexts,   | <------------ | 10 correlators |
+                 |  host    | rounds,     | writeback     | x 8 lanes      |
+ irq_o <---------+  lane 0  | admission   |               +----------------+
+                 |          +-------------+                 | dumps     ^
+                 |             ^ lane 1  ^ lane 2           v           | code
+                 |             |         |             +---------+      | reads
+                 |             |     +-----------+     | sx_disc |      |
+                 | jobs        |     | sx_search |<----+---------+------+
+                 +-------------------> queues,   |     | CORDIC, |
+                 |             |     | grid, FFT,|     | divider |
+                 |             |     | hand-over |     +---------+
+                 |             |     +-----------+          | intervals
+                 |             |          | results         v
+                 |             +------------------------ sx_loop
+                 |                        |                 | tracking records
+ m_ AXI4 <-------+<-----------------------+-----------------+
+ (records)        record FIFOs, one ring per client, raw dumps and events
 ```
 
 ## Features
@@ -30,104 +40,119 @@ the known issues).
 - Front end: 4-bit I/Q at 40.92 Msps through a 16-entry gray-pointer FIFO.
   The 40-bit sample counter counts every sample period, including samples lost
   to overflow or to cycles with valid low, which mark their blocks void.
-- Rings: 4,096 raw samples and the decimated ring (sums of four) for 16 blocks
-  of 256 samples, with per-block tags and void flags.
 - Engine: visits of 32 compute cycles on eight lanes, 32-bit carrier phase
-  with a 48-bit running frequency and a rate word, code NCO with 32-bit
+  with a 48-bit running frequency and a rate word, code NCO with a 32-bit
   fraction, primary, data and secondary codes up to 16,384 chips from a
   1-Mbit code memory partitioned by client, sine-phased BOC(1,1), nine
   quarter-chip taps and a data arm, 24-bit saturating accumulators, a run-time
   dump length with the epoch split at the exact sample, decimated visits over
-  four blocks, span advance across gaps of any length, carrier and slew
-  commands applied exactly once, and the tick latch with the decimated 3/8
-  correction.
-- Scheduler: configuration, control and NCO state stores with one writer each,
-  rounds in block order issued by priority encoders, a command port for host,
-  loop and search sources, generation counts, admission by per-client quota
-  and the 94-unit total, decimated channels placed in the least loaded phase,
-  and per-client rebalancing after a disable with the freed units held until
-  the phases are within one, so a round stays within 95 visits.
-- Client ports: two AXI4-Lite maps with partition-relative channels and code
-  memory, the partition lock (refused when quotas exceed 94 units or the
-  clients' system-memory windows overlap), SLVERR on invalid accesses,
-  interrupts, and a 64-bit AXI4 manager writing 64-byte records to each
-  client's ring, which must lie inside the client's window, with a weighted
-  share of the bursts.
+  four blocks, and a span advance across gaps of any length that dumps nothing
+  and hands the skipped count to the next dump.
+- Scheduler: configuration and control contexts in eight 128 x 64
+  register-file macros with read-modify-write, carrier and slew pending bits,
+  control writes owned by the loop mode, generation counts, admission by
+  per-client quota and the 94-unit total, decimated phases with per-client
+  rebalancing through short visits of one to three blocks, so a moved channel
+  loses no epoch and a round stays within 95 visits.
+- Discriminators: coherent sums at the engine's pace, the correlator-array
+  code discriminator for N = 2 to 4 with the ε test one chip inside the near
+  edge, the virtual correlator and the constrained least-squares fit with one
+  divide, two- and four-quadrant CORDIC phase and cross-dot frequency
+  detection, and one iterative divider shared with the loop engine.
+- Loop engine: second- and third-order carrier loops with FLL assist and a
+  carrier-aided code loop, coefficients derived in hardware from LOOP_BW and
+  the coherent time, phase lock detector, C/N0, loss-of-lock events, and
+  closed-loop control writes on command lane 1.
+- Search engine: an 8 ms snapshot in ten 256 x 256 macros tagged by client
+  and capture, 64 correlators fed every cycle over up to 2,048 phases by 41
+  bins with up to 8 non-coherent sums, quadratic refinement clamped to the
+  window, a 128-point FFT with three-line interpolation for fine frequency,
+  two eight-entry queues under weighted deficit round robin, cancel within
+  64 cycles in any stage, and hand-over through the normal admission path.
+- Client ports: two AXI4-Lite maps with partition-relative channels, code
+  memory and search queue, the partition lock, SLVERR on invalid accesses,
+  interrupt causes for records, ring errors, ingest events, admission, search
+  results and loss of lock, and a 64-bit AXI4 manager with 16 bursts outstanding
+  per client, in-order ring commits, halt on error and a weighted share of
+  the bursts.
 
 The documents are in `doc/`: `interface.rst` (ports, registers, records,
-resets), `engine.rst` (bit-exact arithmetic), `ingest.rst`, `scheduler.rst`,
-`verification.rst` and `design_review.rst`. Software uses
-`sw/include/sx_regs.h`.
+resets), `engine.rst`, `ingest.rst`, `scheduler.rst`, `disc.rst`,
+`loop.rst`, `search.rst`, `search_core.rst`, `verification.rst` and
+`design_review.rst`. Software uses `sw/include/sx_regs.h`, which the
+`regs_header` test checks against the RTL packages.
 
 ## Build and test
 
-The tools are Verilator 5.052, Yosys with `read_slang`, slang and Verible.
-The test command, which CI runs through `.ci/run`, is:
+The tools are Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys and
+Verible. The test command, which CI runs through `.ci/run`, is:
 
 ```sh
-make lint elab test mutants
+make lint elab formal test mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis
 builds. `make elab` elaborates the synthesis build in Yosys and fails on any
-latch, combinational loop, undriven or multiply driven net. `make test` builds
-and runs every test in `dv/tests.list` and ends with `N passed, N failed`.
-`make mutants` runs the planted faults of `dv/mutants/mutants.tsv`. A single
-testbench builds with `make build TB=<name>`, and `make synth` runs synthesis
-and slow-corner timing through the OpenROAD flow.
+latch, combinational loop, undriven or multiply driven net. `make formal`
+runs the SymbiYosys proofs of `dv/formal`. `make test` builds and runs every
+test in `dv/tests.list` and ends with `N passed, N failed`. `make mutants`
+runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench
+builds with `make build TB=<name>`. `make synth` runs synthesis and
+slow-corner timing of the whole block, `make pnr PNR_UNIT=<module>` lays out
+one unit, and `make coverage` measures line coverage over the test list.
 
 ## Measured results
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| worst full-rate dump latency at 94 units | 6,498 cycles | 7,168 | `make test` (full_load) |
-| worst decimated dump latency at 94 units | 17,202 cycles | 17,920 | `make test` (full_load) |
-| worst full-rate dump latency, decimated churn | 6,712 cycles | 7,168 | `make test` (churn) |
-| worst decimated dump latency, decimated churn | 16,214 cycles | 17,920 | `make test` (churn) |
-| engine visit interval, back to back | 34 cycles | 36 | `make test` (corr_unit) |
-| engine preparation latency, worst | 39 cycles | | `make test` (corr_prep_unit) |
-| planted faults | 15 killed, 2 proved equivalent, 1 waived of 18 | all | `make mutants` |
+| worst full-rate dump latency at 94 units, 500-cycle write response and backpressure | 6,627 cycles | 7,168 | `make test` (sys_burst_latency) |
+| worst decimated dump latency, same run | 16,932 cycles | 17,920 | `make test` (sys_burst_latency) |
+| worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,632 and 16,340 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
+| records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
+| code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
+| wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
+| victim's share of search cost over 200 jobs, weights 1:1 and 3:1 | 0.500 and 0.255 | 0.500 and 0.250 within 5% | `make test` (search_unit) |
+| start delay of a job queued by an idle client | 13,202 cycles | one maximal job | `make test` (search_unit) |
+| discriminator and loop update per interval in a 95-interval burst | 72 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
+| RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
+| planted faults | see below | all killed, at most two waived | `make mutants` |
 
 The latencies run from the front-end edge that delivers an epoch's last
-sample to the OKAY response of its record's burst, so they are slightly above
-the latency from the ring write. The full-load figures are without the search
-engine, which is not built. The decimated margin is small, about 4% of the
-target.
+sample to the OKAY response of its record's burst. The search figures come
+from the search unit bench, whose datapath is a behavioural stand-in so that
+200 jobs fit in a test; at the top level `sys_search_fairness` runs one job of
+each client with the real datapath.
 
-`make synth` (Yosys and OpenSTA on ASAP7 at the slow corner, before
-placement, so without wire delay and after driver sizing only) gives:
-
-| figure | value | target |
-|---|---|---|
-| standard cells | 412,446 | |
-| macros | 16 fakeram7_2048x39 (code memory), 12 fakeram7_128x64 (NCO state), 6 fakeregfile_128x64 (rings) | |
-| worst setup slack, core clock | +33.4 ps | >= 0 at 1,745.6 ps |
-| worst hold slack, fast corner, ideal clocks | -2.0 ps | fixed after clock tree synthesis |
-
-It ran on the release's RTL before two last changes that only restructure
-code: two priority-encoder functions moved into the scheduler package, and the
-two copies of the port's request arbiter replaced by one module. The paths with the
-least slack are the engine's issue pointer into the lane sign registers and
-the scheduler's phase counts. An earlier run, before the code memory request
-was registered and the memory rebuilt from 16 larger macros, failed by 605 ps.
+`make pnr PNR_UNIT=sx_ingest` laid out the sample ingest (9,643 cells and its
+ring macros) through the whole ASAP7 flow: every net routed, no router DRC
+violation, and no setup or hold violation at the slow and fast corners (worst
+setup slack +423 ps). No other unit has been laid out.
 
 ## Known issues
 
-- The discriminators, the loop engine and the search engine are not built, so
-  there are no tracking or search records and the loop and search lanes of
-  the command port are idle.
-- The measurement tick is not issued yet. The engine latches a tick when a
-  visit carries one, but the scheduler never does, so the tick invariant
-  checker has nothing to check.
-- A decimated channel moved to another phase by rebalancing skips the one to
-  three blocks between its old and new groups as a span, so its epochs there
-  are flagged invalid and those samples enter no epoch. The planned short
-  visit needs an engine change.
-- Timing is met only before placement, with 33 ps of margin and no wire
-  delay. No layout has been run.
-- The design is large for its function. The scheduler keeps its
-  configuration and control stores in flops (about 46,000), and the port's
-  record FIFOs take about 8,000 more.
-- The full-load test runs without the search engine, and the isolation test
-  under a flooding search client is not written.
-- No coverage figure and no formal proof exist yet.
+- The measurement tick is not issued. There are no tick registers, the tick
+  record builder and interrupt cause 9 are unused, and findings 10 and 23
+  have no test.
+- A hand-over into a channel whose LOOP word selects closed loop is refused,
+  because the loop owns the control words there. Software hands over in open
+  loop and then sets LOOP.
+- The search job cost leaves out the delay-line fill of each pass, so two
+  clients that search at very different phase steps get shares that drift
+  from their weights. A maximal job takes about 19% longer than the 112 M
+  cycles of the plan for the same reason.
+- The top-level fairness test runs one job per client. The 200-job share is
+  measured only in the search unit bench with a stand-in datapath.
+- The discriminator's overrun strobe is not counted or reported to the owner.
+- The code discriminator's output is within one LSB of zero for a peak within
+  0.083 chip of a tap, so the code loop has little gain there.
+- A pilot dump at N = 4 does not fit one 64-byte record and is written as two.
+- The hand-over writes secondary index 0 and carrier phase 0, because the
+  search estimates neither.
+- The discriminator keeps two coherent-sum entries per channel, a change to
+  the plan that has not been through the design review.
+- `make coverage` is not part of CI, because it repeats every test with
+  instrumented builds and would double the time of a CI run. Its last run
+  lacked the data of `reset_core` and `sys_search_handover`, which failed
+  there.
+- Timing of the whole block is known only before placement, and only one unit
+  has been laid out. The synthesized netlist has not been simulated.

@@ -74,7 +74,7 @@ pnr:
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr
 
 # Planted faults of the units whose own tests pass, each on a copy of the tree
-MUTANT_UNITS ?= ingest corr sched port loop search
+MUTANT_UNITS ?= ingest corr sched port loop search disc
 mutants:
 	python3 dv/mutants/mutants.py run $(MUTANT_UNITS) -j 4
 

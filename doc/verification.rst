@@ -44,6 +44,11 @@ bench             scope
 ``search_core``   ``sx_search_core``, written by its designer; a satellite generator,
                   a code memory with stalls and an integer model of the datapath
                   from :doc:`search_core`, checked exactly and against the truth
+``search_fft``    ``sx_search_fft``; random inputs over the whole normalising
+                  shift, a tone on every bin and between bins, every one of the
+                  128 bins within 18 LSB of a double-precision DFT of the
+                  normalised input, the peak scan and neighbour powers exactly,
+                  and cancels across the transform and the scan
 ``disc``          ``sx_disc``; noiseless BOC(1,1), CBOC and TMBOC taps over a
                   fine offset sweep, bit for bit against the fixed-point
                   definition and within 0.002 chip of the double-precision
@@ -63,7 +68,11 @@ The ``sched``, ``corr_prep``, ``disc_unit``, ``loop``, ``search`` and
 their expected values come from the reference model or from a reference in
 the bench written from :doc:`engine`, :doc:`disc`, :doc:`loop`,
 :doc:`search` or :doc:`search_core`. All other benches were written without
-reading the RTL bodies.
+reading the RTL bodies, except that the ``search_fft`` bench reads the bins at
+the write port of the transform memory inside ``sx_search_fft``, because the
+module puts out only the peak and its neighbours. It takes the word layout of
+that memory (real part in the low half, imaginary part in the high half) from
+the RTL.
 
 Top-level tests
 ---------------

@@ -4,26 +4,38 @@ Overview
 Shaoxing-GNSS takes 4-bit complex samples from an L1 front end, correlates
 them in 128 time-shared channels and writes measurement records for two
 software clients, who share the block but can neither see nor slow each
-other. The block has seven units. The sample ingest, the scheduler, the
-correlator engine and the client ports are built. The discriminators, the
-loop engine and the search engine follow, and their lanes into the
-scheduler's command port are idle until then.
+other. The block has seven units: the sample ingest, the scheduler, the
+correlator engine, the discriminators, the loop engine, the search engine and
+the client ports. The loop engine and the search engine reach the channel
+contexts through lanes 1 and 2 of the scheduler's command port, beside the
+host lane of the ports.
 
 .. code-block:: text
 
-   fe_clk_i                       clk_i (572.88 MHz)
-   4-bit I/Q --> sx_ingest -----> raw and decimated rings ---------+
-                 async FIFO,      block posts                      |
-                 sample counter        |                           v
-                                       v                  +----------------+
-   s0_ AXI4-Lite --+            +-------------+  visits    |    sx_corr     |
-                   |  commands  |  sx_sched   | ---------> | NCO, code mem, |
-   s1_ AXI4-Lite --+--> sx_port | contexts,   | <--------- | 10 correlators |
-                   |            | rounds,     |  writeback | x 8 lanes      |
-   irq_o <---------+            | admission   |            +----------------+
-                   |            +-------------+                   | dumps
-   m_ AXI4 <-------+<---------------------------------------------+
-   (records)        record FIFOs, rings per client
+    fe_clk_i                      clk_i (572.88 MHz)
+    4-bit I/Q --> sx_ingest ----> raw and decimated rings -----------+
+                  async FIFO,     block posts     snapshot tap       |
+                  sample counter       |               |             v
+                                       v               |     +----------------+
+    s0_ AXI4-Lite --+          +-------------+ visits  |     |    sx_corr     |
+                    | commands |  sx_sched   | ------------> | NCO, code mem, |
+    s1_ AXI4-Lite --+-> sx_port| contexts,   | <------------ | 10 correlators |
+                    |  host    | rounds,     | writeback     | x 8 lanes      |
+    irq_o <---------+  lane 0  | admission   |               +----------------+
+                    |          +-------------+                 | dumps     ^
+                    |             ^ lane 1  ^ lane 2           v           | code
+                    |             |         |             +---------+      | reads
+                    |             |     +-----------+     | sx_disc |      |
+                    | jobs        |     | sx_search |<----+---------+------+
+                    +-------------------> queues,   |     | CORDIC, |
+                    |             |     | grid, FFT,|     | divider |
+                    |             |     | hand-over |     +---------+
+                    |             |     +-----------+          | intervals
+                    |             |          | results         v
+                    |             +------------------------ sx_loop
+                    |                        |                 | tracking records
+    m_ AXI4 <-------+<-----------------------+-----------------+
+    (records)        record FIFOs, one ring per client, raw dumps and events
 
 Clocks and resets
 -----------------
@@ -48,18 +60,17 @@ memory                     organisation
 raw ring                   512 x 64, one read and one write port
 decimated ring             128 x 96, one read and one write port
 code memory                32,768 x 32, one port
-configuration, control     one bank of 128 x 32 per register word
+configuration, control     eight 128 x 64 register files, one word each
 NCO state                  128 entries, one port
 =========================  =========================================
 
 Every stage holds one wide add or one small multiply, because at the slow
 ASAP7 corner a 32-bit add takes about 1.1 ns of the 1.745 ns cycle.
 
-Rules for the units still to come
----------------------------------
+Rules between units
+-------------------
 
-Two rules are settled now, because the units already built have to carry
-what they need.
+Two rules span several units.
 
 *Coherent intervals.* The discriminator starts a coherent interval of ``K``
 dumps only at a dump whose epoch count modulo ``K`` equals the channel's

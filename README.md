@@ -150,9 +150,17 @@ setup slack +423 ps). No other unit has been laid out.
   search estimates neither.
 - The discriminator keeps two coherent-sum entries per channel, a change to
   the plan that has not been through the design review.
+- The reference model plans every rebalancing move at the disable and frees
+  the unit at once, while the scheduler moves one channel at a time and holds
+  the unit until the short visit is written back, as `doc/scheduler.rst`
+  specifies. The scheduler bench follows the specification itself.
 - `make coverage` is not part of CI, because it repeats every test with
   instrumented builds and would double the time of a CI run. Its last run
   lacked the data of `reset_core` and `sys_search_handover`, which failed
   there.
-- Timing of the whole block is known only before placement, and only one unit
-  has been laid out. The synthesized netlist has not been simulated.
+- The whole block has not been synthesized since the discriminators, the
+  loop engine and the search engine joined it, so there is no current
+  figure from `make synth`. The pipelining of the engine's issue slot and the
+  scheduler's phase-count compare is therefore unmeasured, and the 175 ps
+  margin before placement is not shown. Only the sample ingest has been laid
+  out, and no synthesized netlist has been simulated.

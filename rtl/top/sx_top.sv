@@ -1,10 +1,10 @@
 // Shaoxing-GNSS baseband top level
 //
 // Samples enter through the ingest, the scheduler issues one engine visit per
-// channel and block, and closed epochs leave as records through the client
-// ports. The search engine hands detections over through lane 2 of the
-// command port. The loop lane stays idle until the loop engine is part of the
-// block.
+// channel and block, and closed epochs go to the discriminators and, as raw
+// records, to the client ports. The loop engine closes the loops through
+// lane 1 of the command port and the search engine hands detections over
+// through lane 2.
 module sx_top
   import sx_pkg::*;
 (

@@ -1353,8 +1353,61 @@ class sx_tb_test_search_fairness extends sx_tb_test_search;
   endfunction
 endclass
 
+// The full 94 units with a maximal search job of client 0 running from the
+// start: the capture and then the grid, whose replica reads take the code
+// memory port's lowest priority. No epoch may be lost or late.
+class sx_tb_test_full_load_search extends sx_tb_test_sys;
+  int full_count [2] = '{44, 42};
+  int decim_count[2] = '{12, 20};
+  bit accepted;
+  bit busy_at_end;
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  virtual task run();
+    sx_tb_search_job job = new();
+    int slot;
+    bit [31:0] status;
+    build(SigRandom);
+    boot();
+    job.phases = 2048;
+    job.step = 5;
+    job.bin_count = 41;
+    job.sums = 8;
+    job.reuse = 1'b0;
+    submit_job(0, job, accepted, slot);
+    load_clients(full_count, decim_count, 300.0);
+
+    // The capture takes 8 ms, so the last 3 ms run beside the grid
+    run_ms(11.0);
+    env.bus[0].rd(AddrSearchStatus, status);
+    busy_at_end = status[8+slot];
+    env.finish();
+    for (int c = 0; c < 2; c++) expect_drops(c, 0, "full load beside a search");
+  endtask
+
+  virtual function bit reached();
+    bit ok = env.admission.cost[0] + env.admission.cost[1] == int'(TotalQuarters);
+    sx_tb_log::check("full load admitted", ok, $sformatf(
+                     "%0d quarter units admitted", env.admission.cost[0] + env.admission.cost[1]));
+    sx_tb_log::check("search job accepted", accepted, "JOB_SUBMIT refused");
+    sx_tb_log::check("search busy to the end", busy_at_end, "the job left its slot early");
+    ok &= accepted && busy_at_end;
+    foreach (chans[k]) ok &= valid_dumps(chans[k], 8);
+    for (int c = 0; c < 2; c++) ok &= no_gap_flags(c);
+    ok &= every_dump_timed();
+    return ok;
+  endfunction
+endclass
+
 function automatic sx_tb_test make_sys_test(string name, sx_tb_vifs vifs, longint seed);
   case (name)
+    "sys_full_load_search": begin
+      sx_tb_test_full_load_search test = new(vifs, seed, name);
+      return test;
+    end
     "sys_burst_latency": begin
       sx_tb_test_burst_latency test = new(vifs, seed, name);
       return test;

@@ -107,6 +107,7 @@ one unit, and `make coverage` measures line coverage over the test list.
 |---|---|---|---|
 | worst full-rate dump latency at 94 units, 500-cycle write response and backpressure | 6,627 cycles | 7,168 | `make test` (sys_burst_latency) |
 | worst decimated dump latency, same run | 16,932 cycles | 17,920 | `make test` (sys_burst_latency) |
+| worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,839 and 17,435 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
 | worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,632 and 16,340 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
@@ -143,6 +144,8 @@ setup slack +423 ps). No other unit has been laid out.
 - The top-level fairness test runs one job per client. The 200-job share is
   measured only in the search unit bench with a stand-in datapath.
 - The discriminator's overrun strobe is not counted or reported to the owner.
+- `sys_loop_words` fails: after a live TRACK write with an interval offset,
+  its channel gives no valid raw dump. The cause has not been analysed.
 - The code discriminator's output is within one LSB of zero for a peak within
   0.083 chip of a tap, so the code loop has little gain there.
 - A pilot dump at N = 4 does not fit one 64-byte record and is written as two.

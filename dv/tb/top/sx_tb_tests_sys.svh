@@ -76,7 +76,7 @@ class sx_tb_search_result;
   endfunction
 
   function int step();
-    return int'(rec.data[31:28]);
+    return int'(rec.data[31:27]);
   endfunction
 
   // Projected channel state of an attempted hand-over
@@ -1021,7 +1021,7 @@ class sx_tb_test_search_handover extends sx_tb_test_search;
       second_detected = got[1].detected();
       sx_tb_log::check("refused hand-over record",
                        got[1].attempted() && got[1].outcome() == AdmitOverQuota &&
-                       got[1].step() == 14 && !got[1].captured(),
+                       got[1].step() == 15 && !got[1].captured(),
                        $sformatf(
                        "attempted %0d outcome %0d step %0d captured %0d",
                        got[1].attempted(),
@@ -1049,7 +1049,7 @@ class sx_tb_test_search_handover extends sx_tb_test_search;
     cfg_t cfg = ch.mirror.cfg;
     ctl_t ctl = ch.mirror.ctl;
     bit   ok;
-    ok = r.attempted() && r.outcome() == AdmitAccepted && r.step() == 15 && r.captured() &&
+    ok = r.attempted() && r.outcome() == AdmitAccepted && r.step() == 31 && r.captured() &&
         r.fine_valid() && r.start_block() == cfg.start_block && r.init_chip() == cfg.init_chip &&
         r.init_frac() == cfg.init_frac && r.carr_word() == ctl.carr_freq &&
         r.code_rate() == ctl.code_rate && cfg.init_carr == 0 && cfg.init_sec == 0;

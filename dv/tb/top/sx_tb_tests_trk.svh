@@ -149,7 +149,8 @@ class sx_tb_trk_test extends sx_tb_test;
             sx_tb_trk_rec t = new(rec.data);
             trk[k].recs.push_back(t);
           end
-          if (rec.kind() == RecRawDump && rec.gen() == int'(trk[k].ch.gen)) begin
+          // The second record of a pilot dump at N = 4 holds only the data arm
+          if (rec.kind() == RecRawDump && rec.gen() == int'(trk[k].ch.gen) && !rec.data[8]) begin
             trk[k].raws.push_back(rec);
           end
         end
@@ -173,9 +174,11 @@ class sx_tb_trk_test extends sx_tb_test;
       sx_tb_record rec = t.raws[k];
       if (rec.invalid()) continue;
       n = rec.taps();
-      for (int j = 0; j < NumTaps; j++) begin
-        real i = real'($signed(rec.data[32+48*j+:24]));
-        real q = real'($signed(rec.data[56+48*j+:24]));
+      // Slot k of the record holds tap k - N, so tap j sits in slot j - 4 + N
+      for (int j = 4 - n; j <= 4 + n; j++) begin
+        int slot = j - 4 + n;
+        real i = real'($signed(rec.data[80+48*slot+:24]));
+        real q = real'($signed(rec.data[104+48*slot+:24]));
         env_sum[j] += $sqrt(i * i + q * q);
       end
       used++;

@@ -116,7 +116,7 @@ one unit, and `make coverage` measures line coverage over the test list.
 | start delay of a job queued by an idle client | 13,202 cycles | one maximal job | `make test` (search_unit) |
 | discriminator and loop update per interval in a 95-interval burst | 72 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
-| planted faults | see below | all killed, at most two waived | `make mutants` |
+| planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 
 The latencies run from the front-end edge that delivers an epoch's last
 sample to the OKAY response of its record's burst. The search figures come

@@ -63,14 +63,21 @@ clean:
 	rm -rf build
 
 # Synthesis and slow-corner timing through the OpenROAD flow in FLOW_HOME
-SYNTH_FLOW = nice -n 15 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
+SYNTH_UNIT ?= sx_top
+SYNTH_FLOW = DESIGN_NAME=$(SYNTH_UNIT) TMPDIR=/tmp nice -n 15 $(MAKE) --no-print-directory \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
-.PHONY: synth pnr
+.PHONY: synth synth-units pnr
 
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+
+# The seven units one by one, in parallel, each with its ports budgeted as in the SDC
+SYNTH_UNITS = sx_ingest sx_sched sx_corr sx_disc sx_loop sx_search sx_port
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+synth-unit-%:
+	$(MAKE) --no-print-directory synth SYNTH_UNIT=$*
 
 # Layout of one unit through the whole flow, from the same config and SDC
 PNR_UNIT ?= sx_ingest

@@ -1,4 +1,4 @@
-# Timing constraints for sx_top (ASAP7, times in ps)
+# Timing constraints for sx_top and its units (ASAP7, times in ps)
 
 current_design $::env(DESIGN_NAME)
 
@@ -9,8 +9,10 @@ set clk_period 1745.6
 set fe_clk_period 24438.0
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
-create_clock -name fe_clk -period $fe_clk_period [get_ports fe_clk_i]
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks fe_clk]
+if {[llength [get_ports -quiet fe_clk_i]] > 0} {
+  create_clock -name fe_clk -period $fe_clk_period [get_ports fe_clk_i]
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks fe_clk]
+}
 
 # Port delays
 # Ports named fe_* belong to the front-end clock and all others to the core
@@ -19,7 +21,7 @@ set io_max_fraction 0.30
 set io_min_fraction 0.05
 
 proc sx_port_clock {port} {
-  if {[string match fe_* [get_full_name $port]]} {
+  if {[string match fe_* [get_full_name $port]] && [llength [get_clocks -quiet fe_clk]] > 0} {
     return fe_clk
   }
   return clk

@@ -1,9 +1,16 @@
-# Post-synthesis timing of sx_top at the slow corner, run through ORFS (make run)
+# Post-synthesis timing of one design at the slow corner, run through ORFS (make run)
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 set reports $::env(REPORTS_DIR)
+set design $::env(DESIGN_NAME)
+set groups {}
+foreach clock {clk fe_clk} {
+  if {[llength [get_clocks -quiet $clock]] > 0} {
+    lappend groups $clock
+  }
+}
 
 # The reset trees are unbuffered until placement, so we leave recovery and
 # removal to the layout flow and time data pins only
@@ -11,6 +18,7 @@ set sta_recovery_removal_checks_enabled 0
 
 # Cells and macros
 set cells 0
+set flops 0
 array set macros {}
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
@@ -18,11 +26,14 @@ foreach inst [[ord::get_db_block] getInsts] {
     incr macros([$master getName])
   } else {
     incr cells
+    if {[regexp {DFF|DHL|DLL} [$master getName]]} {
+      incr flops
+    }
   }
 }
-puts "sx_top: $cells standard cells"
+puts "$design: $cells standard cells, $flops flops"
 foreach name [lsort [array names macros]] {
-  puts "sx_top: $macros($name) x $name"
+  puts "$design: $macros($name) x $name"
 }
 report_design_area
 
@@ -30,7 +41,7 @@ report_design_area
 check_setup -verbose
 
 # Netlist as synthesized
-puts "sx_top: synthesized netlist"
+puts "$design: synthesized netlist"
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
@@ -39,11 +50,11 @@ report_tns -digits 1
 # before placement. Buffers come only with placement, so a net that fans out
 # to many macros still looks slower here than it will after layout.
 repair_design
-puts "sx_top: after driver sizing"
+puts "$design: after driver sizing"
 report_design_area
-report_checks -path_delay max -path_group {clk fe_clk} -group_path_count 10 \
+report_checks -path_delay max -path_group $groups -group_path_count 10 \
   -endpoint_path_count 1 -format summary
-report_checks -path_delay max -path_group {clk fe_clk} -group_path_count 1000 \
+report_checks -path_delay max -path_group $groups -group_path_count 1000 \
   -endpoint_path_count 1 -format summary > $reports/sta_setup_summary.rpt
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $reports/sta_setup.rpt
@@ -52,13 +63,13 @@ report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 \
 report_check_types -max_slew -max_capacitance -violators > $reports/sta_limits.rpt
 
 set setup_slack [sta::worst_slack -max]
-puts [format "sx_top: worst setup slack %.1f ps, total negative %.1f ps" \
+puts [format "$design: worst setup slack %.1f ps, total negative %.1f ps" \
   $setup_slack [sta::total_negative_slack -max]]
-puts [format "sx_top: worst hold slack %.1f ps" [sta::worst_slack -min]]
+puts [format "$design: worst hold slack %.1f ps" [sta::worst_slack -min]]
 
 # Hold is repaired after clock tree synthesis, so only setup decides here
 if {$setup_slack < 0.0} {
-  puts "sx_top: setup timing FAILED"
+  puts "$design: setup timing FAILED"
   exit 1
 }
-puts "sx_top: setup timing met"
+puts "$design: setup timing met"

@@ -478,4 +478,22 @@ package sx_pkg;
     logic [31:0]   period;
   } tick_cfg_t;
 
+  // Tick latch store word, one per channel
+  typedef struct packed {
+    gen_t                        gen;
+    logic                        invalid;
+    logic [ChipW-1:0]            code_chip;
+    logic [CodeFracW-1:0]        code_frac;
+    logic [SecW-1:0]             sec_index;
+    logic [EpochW-1:0]           epoch;
+    logic [CarrPhaseW-1:0]       carr_phase;
+    logic signed [CarrFreqW-1:0] carr_freq;
+  } tick_entry_t;
+
+  // One client's tick, complete once every channel of its mask has latched
+  typedef struct packed {
+    sample_index_t index;
+    logic [31:0]   number;
+  } tick_batch_t;
+
 endpackage

@@ -67,10 +67,23 @@ module sx_sched
   logic [PhaseW-1:0] round_phase;
   logic short_issue;
   chan_t issue_chan;
+  part_t part_q;
   logic unused_part;
 
+  // Partition register
+  // The partition only changes at the lock, and the channel split and quotas
+  // feed the admission and phase-count logic, so we take them from a local
+  // register rather than straight from the port's flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_q <= '0;
+    end else begin
+      part_q <= part_i;
+    end
+  end
+
   // Code partition belongs to the engine
-  assign unused_part = ^part_i.code_split;
+  assign unused_part = ^part_q.code_split;
 
   sx_sched_ctx u_ctx (
       .clk_i            (clk_i),
@@ -103,7 +116,7 @@ module sx_sched
   sx_sched_round u_round (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .chan_split_i  (part_i.chan_split),
+      .chan_split_i  (part_q.chan_split),
       .post_valid_i  (post_valid_i),
       .post_i        (post_i),
       .enabled_i     (enabled),
@@ -135,9 +148,9 @@ module sx_sched
   sx_sched_cmd u_cmd (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .locked_i         (part_i.locked),
-      .chan_split_i     (part_i.chan_split),
-      .quota_i          ({part_i.quota1, part_i.quota0}),
+      .locked_i         (part_q.locked),
+      .chan_split_i     (part_q.chan_split),
+      .quota_i          ({part_q.quota1, part_q.quota0}),
       .cmd_valid_i      (cmd_valid_i),
       .cmd_ready_o      (cmd_ready_o),
       .cmd_i            (cmd_i),

@@ -833,7 +833,10 @@ class sx_tb_test_loop_words extends sx_tb_test_sys;
     host_write(ch, PageLoop, 32'h0120_3F18);
     host_write(ch, PageCodeRate, 32'(NominalCodeRate + 10));
     host_write(ch, PageSlew, 32'h0000_4000);
-    run_ms(0.6);
+
+    // The first epoch starts mid-code and the slew spoils the second, so the
+    // first valid 1 ms dump ends about 1.96 ms after the first sample.
+    run_ms(1.9);
     env.finish();
   endtask
 

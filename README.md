@@ -144,8 +144,6 @@ setup slack +423 ps). No other unit has been laid out.
 - The top-level fairness test runs one job per client. The 200-job share is
   measured only in the search unit bench with a stand-in datapath.
 - The discriminator's overrun strobe is not counted or reported to the owner.
-- `sys_loop_words` fails: after a live TRACK write with an interval offset,
-  its channel gives no valid raw dump. The cause has not been analysed.
 - The code discriminator's output is within one LSB of zero for a peak within
   0.083 chip of a tap, so the code loop has little gain there.
 - A pilot dump at N = 4 does not fit one 64-byte record and is written as two.

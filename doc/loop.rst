@@ -124,12 +124,14 @@ In the hardware the aiding term is ``F * 2788940 / 2^48`` of the carrier word
 Fixed-point derivation
 ----------------------
 
-All products go through one unsigned 48 x 32 multiplier with three stages
-(16 x 16 partial products, two row sums, one final add). Each step multiplies,
-shifts right by a constant and saturates to 32, 48 or 63 bits. Signs are
-carried beside the magnitudes. The program issues one step per cycle and waits
-for the pipeline to drain only before a step that needs an earlier result,
-which gives six waves:
+All products go through one unsigned 48 x 32 multiplier. It registers the
+operands, forms twelve 16 x 8 partial products, compresses them to a sum and a
+carry word and adds those in three chunks for both carry-in values. The
+product then comes out of a carry select on the last registers. Each step
+multiplies, shifts right by a constant and saturates to 32, 48 or 63 bits.
+Signs are carried beside the magnitudes. The program issues one step per cycle
+and waits for the pipeline to drain only before a step that needs an earlier
+result, which gives six waves:
 
 =====  ========================================  ==================================
 wave   steps                                     format of the results
@@ -259,26 +261,29 @@ event is sent before the tracking record of the same interval.
 Budget
 ------
 
-A product is written back four cycles after its step issues, so a step that
-needs it can issue in the fifth cycle. With the command lane free and no C/N0
-estimate due, an interval taken into an empty queue offers its FREQ_LO write
-70 cycles after its handshake:
+A product is written back five cycles after its step issues, so a step that
+needs it can issue in the sixth cycle. The integrator sums and the two
+code-rate sums are 64-bit saturating adds of two cycles each. The low halves
+and both versions of the high halves are added in the first cycle, and the
+carry selects and saturates in the second. With the command lane free and no
+C/N0 estimate due, an interval taken into an empty queue offers its FREQ_LO
+write 84 cycles after its handshake:
 
 ===========  ======  ======================================================
 cycles       count   work
 ===========  ======  ======================================================
 1 - 3        3       queue to the engine, state read, seed
-4 - 47       44      six waves of 8, 3, 2, 3, 2 and 6 steps, four-cycle waits
-48 - 52      5       pipeline drain
-53 - 59      7       integrator sums
-60 - 66      7       carrier aiding and the code rate
-67 - 69      3       done, state update, state write
-70                   FREQ_LO offered
+4 - 52       49      six waves of 8, 3, 2, 3, 2 and 6 steps, five-cycle waits
+53 - 58      6       pipeline drain
+59 - 70      12      integrator sums
+71 - 80      10      carrier aiding and the code rate
+81 - 83      3       done, state update, state write
+84                   FREQ_LO offered
 ===========  ======  ======================================================
 
-A C/N0 estimate adds about 20 cycles and the divider's latency (34 cycles
+A C/N0 estimate adds about 25 cycles and the divider's latency (34 cycles
 once it takes the request), and every wait on the command lane, the divider
-or the port adds its own length. The unit bench measures about 80 cycles per
+or the port adds its own length. The unit bench measures about 90 cycles per
 interval over a burst of 95 intervals, well under the 1,000 cycles allowed,
 so the discriminator's queue and our own four entries absorb a burst of 95
 intervals in one round.
@@ -306,6 +311,6 @@ commanded code rate                  3 LSB
 C/N0 against the model               0.1 dB
 C/N0 against the simulated signal    1.5 dB
 settled phase error, step and ramp   0.002 and 0.01 cycle
-first control write, free lane       exactly 70 cycles after the handshake
+first control write, free lane       exactly 84 cycles after the handshake
 cycles per interval in a burst       1,000
 ===================================  ============================================

@@ -71,9 +71,14 @@ module sx_loop
   logic [NumChannels-1:0] known_q;
   logic seed;
   logic seeded_q;
+  logic [LockW-1:0] sample_i_q;
+  logic [LockW-1:0] sample_q_q;
+  logic signed [LockW+1:0] step_i_q;
+  logic signed [LockW+1:0] step_q_q;
   logic [LockW-1:0] lock_i_q;
   logic [LockW-1:0] lock_q_q;
   logic locked_q;
+  logic [1:0] lock_stage_q;
 
   logic calc_start;
   logic calc_busy;
@@ -192,31 +197,47 @@ module sx_loop
 
   // Lock detector
   // The filtered |I| and |Q| carry four fraction bits and a time constant of
-  // 16 intervals. Lock is declared while |I| exceeds 1.5 |Q|.
+  // 16 intervals. Lock is declared while |I| exceeds 1.5 |Q|. The filter and
+  // the lock test take four cycles from StStart on, which ends long before
+  // StUpdate because a valid interval spends far longer in StCalc.
   function automatic logic [LockW-1:0] magnitude(logic signed [CohW-1:0] value);
     logic [CohW-1:0] absolute;
     absolute = value[CohW-1] ? CohW'(-value) : CohW'(value);
     return LockW'(absolute) << LockFrac;
   endfunction
 
-  function automatic logic [LockW-1:0] lowpass(logic [LockW-1:0] filtered,
-                                               logic [LockW-1:0] sample);
-    logic signed [LockW+1:0] step;
-    step = ($signed({2'b0, sample}) - $signed({2'b0, filtered})) >>> 4;
-    return LockW'($signed({2'b0, filtered}) + step);
+  function automatic logic signed [LockW+1:0] lowpass_step(logic [LockW-1:0] filtered,
+                                                           logic [LockW-1:0] sample);
+    return ($signed({2'b0, sample}) - $signed({2'b0, filtered})) >>> 4;
   endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_stage_q <= '0;
+    end else begin
+      lock_stage_q <= {lock_stage_q[0], stage_q == StLock};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (stage_q == StStart) begin
-      if (seeded_q) begin
-        lock_i_q <= magnitude(cur_q.prompt_i);
-        lock_q_q <= magnitude(cur_q.prompt_q);
-      end else begin
-        lock_i_q <= lowpass(chan_state_q.lock_i, magnitude(cur_q.prompt_i));
-        lock_q_q <= lowpass(chan_state_q.lock_q, magnitude(cur_q.prompt_q));
-      end
+      sample_i_q <= magnitude(cur_q.prompt_i);
+      sample_q_q <= magnitude(cur_q.prompt_q);
     end
     if (stage_q == StLock) begin
+      step_i_q <= lowpass_step(chan_state_q.lock_i, sample_i_q);
+      step_q_q <= lowpass_step(chan_state_q.lock_q, sample_q_q);
+    end
+    if (lock_stage_q[0]) begin
+      if (seeded_q) begin
+        lock_i_q <= sample_i_q;
+        lock_q_q <= sample_q_q;
+      end else begin
+        lock_i_q <= LockW'($signed({2'b0, chan_state_q.lock_i}) + step_i_q);
+        lock_q_q <= LockW'($signed({2'b0, chan_state_q.lock_q}) + step_q_q);
+      end
+    end
+    if (lock_stage_q[1]) begin
       locked_q <= {1'b0, lock_i_q, 1'b0} > ({2'b0, lock_q_q} + {1'b0, lock_q_q, 1'b0});
     end
   end
@@ -387,6 +408,7 @@ module sx_loop
   `SX_ASSERT(ResponseExpected, rsp_valid_i |-> outstanding_q != '0 || (cmd_valid_o && cmd_ready_i))
   `SX_ASSERT(CalcIdleOutsideCalc, calc_busy |-> stage_q inside {StLock, StCalc})
   `SX_ASSERT(CommandsOnlyClosed, cmd_valid_o |-> send_commands)
+  `SX_ASSERT(LockReadyAtUpdate, stage_q == StUpdate && !cur_q.invalid |-> lock_stage_q == '0)
   `SX_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o)
   `SX_ASSERT_KNOWN(RecValidKnown, rec_valid_o)
   `SX_ASSERT(CommandKnown, cmd_valid_o |-> !$isunknown(cmd_o))

@@ -1,7 +1,8 @@
 // Arithmetic of one loop update. We derive the filter coefficients from the
 // bandwidths and the coherent time, run the carrier and code filters, and every
 // few intervals form the C/N0 estimate through the shared divider. All products
-// go through one pipelined multiplier, issued in waves of independent steps.
+// go through one pipelined multiplier, issued in waves of independent steps,
+// and the wide signed sums through one two-cycle saturating adder.
 
 `include "sx_assert.svh"
 
@@ -90,15 +91,21 @@ module sx_loop_calc
     StSum,
     StAid,
     StNorm,
+    StNormShift,
     StCn0Mul,
     StDiff,
+    StDiffHigh,
     StScale,
     StDivReq,
     StDivWait,
     StLog,
+    StLogDiff,
     StDb,
     StDone
   } state_e;
+
+  localparam int unsigned HalfW = IntegW / 2;
+  localparam int unsigned RateBits = $clog2(MaxCodeRate);
 
   state_e state_q;
   state_e state_d;
@@ -122,7 +129,7 @@ module sx_loop_calc
   logic [63:0] scaled_q;
   value_e scaled_dest_q;
   logic scaled_neg_q;
-  logic signed [IntegW-1:0] result;
+  logic value_neg_q[NumValues];
 
   logic third;
   logic [14:0] dump_chips;
@@ -137,6 +144,14 @@ module sx_loop_calc
   logic code_neg;
   logic [CohW-1:0] prompt_i_mag;
   logic [CohW-1:0] prompt_q_mag;
+  logic [15:0] phase_mag_q;
+  logic [15:0] freq_mag_q;
+  logic [15:0] code_mag_q;
+  logic phase_neg_q;
+  logic freq_neg_q;
+  logic code_neg_q;
+  logic [CohW-1:0] prompt_i_mag_q;
+  logic [CohW-1:0] prompt_q_mag_q;
   logic cn0_due;
   logic [6:0] cn0_len;
 
@@ -146,26 +161,49 @@ module sx_loop_calc
   logic [CodeRateW-1:0] code_rate_q;
   logic [SumAbsW-1:0] s1_q;
   logic [SumSqW-1:0] s2_q;
+  logic s2_carry_q;
+  logic [3:0] norm_shift_q;
   logic [MulAW-1:0] num_q;
   logic [DivDenW-1:0] den_q;
   logic signed [IntegW-1:0] diff_q;
+  logic diff_borrow_q;
   logic signed [IntegW-1:0] aided_rate_q;
   logic [DivQuotW-1:0] quot_q;
   logic [14:0] log_quot;
   logic [14:0] log_chips;
+  logic [14:0] log_quot_q;
+  logic [14:0] log_chips_q;
   logic signed [15:0] log_diff_q;
+
+  logic signed [IntegW-1:0] add_x;
+  logic signed [IntegW-1:0] add_y;
+  logic add_cin;
+  logic [HalfW:0] add_low_q;
+  logic [HalfW:0] add_high_q;
+  logic [HalfW:0] add_high_inc_q;
+  logic [HalfW:0] add_x_high;
+  logic [HalfW:0] add_y_high;
+  logic signed [IntegW-1:0] add_sum;
   logic [Cn0W-1:0] cn0_q;
   logic cn0_valid_q;
 
-  // Saturating signed add of two integrator-format values
-  function automatic logic signed [IntegW-1:0] add_sat(logic signed [IntegW-1:0] x,
-                                                       logic signed [IntegW-1:0] y);
-    logic signed [IntegW:0] sum;
-    sum = {x[IntegW-1], x} + {y[IntegW-1], y};
-    if (sum[IntegW] != sum[IntegW-1]) begin
-      return sum[IntegW] ? {1'b1, {(IntegW - 1) {1'b0}}} : {1'b0, {(IntegW - 1) {1'b1}}};
-    end
-    return sum[IntegW-1:0];
+  // Sum with a carry in as one adder, the carry entering below the LSB
+  function automatic logic [HalfW:0] add_carry(logic [HalfW:0] x, logic [HalfW:0] y, logic carry);
+    // verilator lint_off UNUSEDSIGNAL
+    logic [HalfW+1:0] sum;
+    // verilator lint_on UNUSEDSIGNAL
+    sum = {x, 1'b1} + {y, carry};
+    return sum[HalfW+1:1];
+  endfunction
+
+  function automatic logic [HalfW-1:0] add_high(logic [HalfW-1:0] x, logic [HalfW-1:0] y,
+                                                logic carry);
+    return HalfW'(add_carry({1'b0, x}, {1'b0, y}, carry));
+  endfunction
+
+  // A product as an adder operand, inverted with a carry in of one when negative
+  function automatic logic [IntegW:0] product_operand(value_e index);
+    return value_neg_q[index] ? {1'b1, ~value_q[index]} : {1'b0, value_q[index]};
   endfunction
 
   // Number of significant bits
@@ -219,6 +257,20 @@ module sx_loop_calc
     prompt_q_mag = in_i.prompt_q[CohW-1] ? CohW'(-in_i.prompt_q) : CohW'(in_i.prompt_q);
   end
 
+  // Interval operands, held for the update
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIdle && start_i) begin
+      phase_mag_q <= phase_mag;
+      freq_mag_q <= freq_mag;
+      code_mag_q <= code_mag;
+      phase_neg_q <= phase_neg;
+      freq_neg_q <= freq_neg;
+      code_neg_q <= code_neg;
+      prompt_i_mag_q <= prompt_i_mag;
+      prompt_q_mag_q <= prompt_q_mag;
+    end
+  end
+
   // Coefficient and filter program
   always_comb begin
     op = '0;
@@ -235,8 +287,10 @@ module sx_loop_calc
       op =
           make_op(1'b0, third ? GainSecond : GainFllFirst, MulBW'(fll_bw), VWgf, 6'd0, Sat63, 1'b0);
       5'd5: op = make_op(1'b0, DllGain, MulBW'(dll_bw), VDll, 6'd0, Sat63, 1'b0);
-      5'd6: op = make_op(1'b0, MulAW'(prompt_i_mag), MulBW'(prompt_i_mag), VSqI, 6'd0, Sat63, 1'b0);
-      5'd7: op = make_op(1'b0, MulAW'(prompt_q_mag), MulBW'(prompt_q_mag), VSqQ, 6'd0, Sat63, 1'b0);
+      5'd6:
+      op = make_op(1'b0, MulAW'(prompt_i_mag_q), MulBW'(prompt_i_mag_q), VSqI, 6'd0, Sat63, 1'b0);
+      5'd7:
+      op = make_op(1'b0, MulAW'(prompt_q_mag_q), MulBW'(prompt_q_mag_q), VSqQ, 6'd0, Sat63, 1'b0);
 
       5'd8: op = make_op(1'b1, SecondsPerChip, value_q[VKd][MulBW-1:0], VT, 6'd8, Sat32, 1'b0);
       5'd9:
@@ -268,22 +322,23 @@ module sx_loop_calc
           make_op(1'b0, value_q[VWg][MulAW-1:0], value_q[VX2][MulBW-1:0], VAcc, 6'd28, Sat48, 1'b0);
 
       5'd18:
-      op = make_op(1'b1, value_q[VAcc][MulAW-1:0], MulBW'(phase_mag), VPAcc, 6'd16, Sat63,
-                   phase_neg);
+      op = make_op(1'b1, value_q[VAcc][MulAW-1:0], MulBW'(phase_mag_q), VPAcc, 6'd16, Sat63,
+                   phase_neg_q);
       5'd19:
-      op = make_op(1'b0, value_q[VAccF][MulAW-1:0], MulBW'(freq_mag), VPAccF, 6'd16, Sat63,
-                   freq_neg);
+      op = make_op(1'b0, value_q[VAccF][MulAW-1:0], MulBW'(freq_mag_q), VPAccF, 6'd16, Sat63,
+                   freq_neg_q);
       5'd20:
-      op = make_op(1'b0, value_q[VVel][MulAW-1:0], MulBW'(phase_mag), VPVel, 6'd16, Sat63,
-                   phase_neg);
+      op = make_op(1'b0, value_q[VVel][MulAW-1:0], MulBW'(phase_mag_q), VPVel, 6'd16, Sat63,
+                   phase_neg_q);
       5'd21:
-      op = make_op(1'b0, value_q[VVelF][MulAW-1:0], MulBW'(freq_mag), VPVelF, 6'd16, Sat63,
-                   freq_neg);
+      op = make_op(1'b0, value_q[VVelF][MulAW-1:0], MulBW'(freq_mag_q), VPVelF, 6'd16, Sat63,
+                   freq_neg_q);
       5'd22:
-      op = make_op(1'b0, value_q[VOut][MulAW-1:0], MulBW'(phase_mag), VPOut, 6'd16, Sat63,
-                   phase_neg);
+      op = make_op(1'b0, value_q[VOut][MulAW-1:0], MulBW'(phase_mag_q), VPOut, 6'd16, Sat63,
+                   phase_neg_q);
       5'd23:
-      op = make_op(1'b0, value_q[VDll][MulAW-1:0], MulBW'(code_mag), VPDll, 6'd28, Sat63, code_neg);
+      op = make_op(1'b0, value_q[VDll][MulAW-1:0], MulBW'(code_mag_q), VPDll, 6'd28, Sat63,
+                   code_neg_q);
       default: op = '0;
     endcase
   end
@@ -371,12 +426,14 @@ module sx_loop_calc
     end
   end
 
-  assign result = scaled_neg_q ? -$signed(scaled_q) : $signed(scaled_q);
   assign pipe_empty = in_flight_q == '0;
 
+  // Products keep their sign beside the magnitude, and the saturating adder
+  // applies it. A 64-bit negate here would not fit the cycle.
   always_ff @(posedge clk_i) begin
     if (scaled_valid_q) begin
-      value_q[scaled_dest_q] <= result;
+      value_q[scaled_dest_q] <= scaled_q;
+      value_neg_q[scaled_dest_q] <= scaled_neg_q;
     end
   end
 
@@ -419,20 +476,22 @@ module sx_loop_calc
       end
       StSum: begin
         step_d = step_q + 5'd1;
-        if (step_q == 5'd6) begin
+        if (step_q == 5'd11) begin
           state_d = StAid;
           step_d  = '0;
         end
       end
       StAid: begin
-        if (step_q == '0 || (step_q == 5'd1 && pipe_empty)) begin
+        if (step_q != 5'd1 || pipe_empty) begin
           step_d = step_q + 5'd1;
-        end else if (step_q == 5'd2) begin
+        end
+        if (step_q == 5'd4) begin
           state_d = cn0_due ? StNorm : StDone;
           step_d  = '0;
         end
       end
-      StNorm: begin
+      StNorm:     state_d = StNormShift;
+      StNormShift: begin
         state_d = StCn0Mul;
         step_d  = '0;
       end
@@ -442,8 +501,9 @@ module sx_loop_calc
           state_d = StDiff;
         end
       end
-      StDiff:  state_d = StScale;
-      StScale: state_d = StDivReq;
+      StDiff:     state_d = StDiffHigh;
+      StDiffHigh: state_d = StScale;
+      StScale:    state_d = StDivReq;
       StDivReq: begin
         if (div_req_ready_i) begin
           state_d = StDivWait;
@@ -454,18 +514,21 @@ module sx_loop_calc
           state_d = StLog;
         end
       end
-      StLog: begin
+      StLog:      state_d = StLogDiff;
+      StLogDiff: begin
         state_d = StDb;
         step_d  = '0;
       end
       StDb: begin
-        step_d = 5'd1;
-        if (step_q != '0 && pipe_empty) begin
+        if (step_q != 5'd1 || pipe_empty) begin
+          step_d = step_q + 5'd1;
+        end
+        if (step_q == 5'd2) begin
           state_d = StDone;
         end
       end
-      StDone:  state_d = StIdle;
-      default: state_d = StIdle;
+      StDone:     state_d = StIdle;
+      default:    state_d = StIdle;
     endcase
   end
 
@@ -479,53 +542,130 @@ module sx_loop_calc
     end
   end
 
-  // Filter sums, one add per cycle
+  // Saturating adder operands
+  always_comb begin
+    add_x   = '0;
+    add_y   = '0;
+    add_cin = 1'b0;
+    if (state_q == StSum) begin
+      unique case (step_q)
+        5'd0: begin
+          add_x = state_i.acc;
+          {add_cin, add_y} = product_operand(VPAcc);
+        end
+        5'd2: begin
+          add_x = acc_q;
+          {add_cin, add_y} = product_operand(VPAccF);
+        end
+        5'd4: begin
+          add_x = state_i.vel;
+          add_y = acc_q;
+        end
+        5'd6: begin
+          add_x = vel_q;
+          {add_cin, add_y} = product_operand(VPVel);
+        end
+        5'd8: begin
+          add_x = vel_q;
+          {add_cin, add_y} = product_operand(VPVelF);
+        end
+        5'd10: begin
+          add_x = vel_q;
+          {add_cin, add_y} = product_operand(VPOut);
+        end
+        default: ;
+      endcase
+    end else if (state_q == StAid && step_q == 5'd1) begin
+      add_x = IntegW'(NominalCodeRate);
+      {add_cin, add_y} = product_operand(VPAid);
+    end else if (state_q == StAid && step_q == 5'd3) begin
+      add_x = aided_rate_q;
+      {add_cin, add_y} = product_operand(VPDll);
+    end else if (state_q == StDb && step_q == 5'd1) begin
+      add_x = IntegW'(Cn0Offset);
+      {add_cin, add_y} = product_operand(VPDb);
+    end
+  end
+
+  // We add the halves in one cycle, the upper one for both carries, and
+  // select and saturate in the next, because a 64-bit add does not fit.
+  assign add_x_high = {add_x[IntegW-1], add_x[IntegW-1:HalfW]};
+  assign add_y_high = {add_y[IntegW-1], add_y[IntegW-1:HalfW]};
+
+  always_ff @(posedge clk_i) begin
+    add_low_q <= add_carry({1'b0, add_x[HalfW-1:0]}, {1'b0, add_y[HalfW-1:0]}, add_cin);
+    add_high_q <= add_carry(add_x_high, add_y_high, 1'b0);
+    add_high_inc_q <= add_carry(add_x_high, add_y_high, 1'b1);
+  end
+
+  always_comb begin
+    logic [HalfW:0] high;
+    high = add_low_q[HalfW] ? add_high_inc_q : add_high_q;
+    add_sum = {high[HalfW-1:0], add_low_q[HalfW-1:0]};
+    if (high[HalfW] != high[HalfW-1]) begin
+      add_sum = high[HalfW] ? {1'b1, {(IntegW - 1) {1'b0}}} : {1'b0, {(IntegW - 1) {1'b1}}};
+    end
+  end
+
+  // Filter sums, two cycles each
   always_ff @(posedge clk_i) begin
     if (state_q == StSum) begin
       unique case (step_q)
-        5'd0: acc_q <= third ? add_sat(state_i.acc, value_q[VPAcc]) : '0;
-        5'd1: acc_q <= third ? add_sat(acc_q, value_q[VPAccF]) : '0;
-        5'd2: vel_q <= add_sat(state_i.vel, acc_q);
-        5'd3: vel_q <= add_sat(vel_q, value_q[VPVel]);
-        5'd4: vel_q <= add_sat(vel_q, value_q[VPVelF]);
-        5'd5: freq_q <= CarrFreqW'(add_sat(vel_q, value_q[VPOut]) >>> IntegFrac);
+        5'd1, 5'd3: acc_q <= third ? add_sum : '0;
+        5'd5, 5'd7, 5'd9: vel_q <= add_sum;
+        5'd11: freq_q <= CarrFreqW'(add_sum >>> IntegFrac);
         default: ;
       endcase
     end
   end
 
-  // Code rate from the nominal rate, carrier aiding and the DLL
+  // Code rate from the nominal rate, carrier aiding and the DLL, clamped to
+  // the CODE_RATE field
   always_ff @(posedge clk_i) begin
-    if (state_q == StAid && step_q == 5'd1) begin
-      aided_rate_q <= add_sat(IntegW'(NominalCodeRate), value_q[VPAid]);
-    end
     if (state_q == StAid && step_q == 5'd2) begin
-      logic signed [IntegW-1:0] rate;
-      rate = add_sat(aided_rate_q, value_q[VPDll]);
-      if (rate < 0) begin
+      aided_rate_q <= add_sum;
+    end
+    if (state_q == StAid && step_q == 5'd4) begin
+      if (add_sum[IntegW-1]) begin
         code_rate_q <= '0;
-      end else if (rate > IntegW'(MaxCodeRate)) begin
+      end else if (|add_sum[IntegW-2:RateBits]) begin
         code_rate_q <= MaxCodeRate;
       end else begin
-        code_rate_q <= CodeRateW'(rate);
+        code_rate_q <= CodeRateW'(add_sum);
       end
     end
   end
 
-  // C/N0 sums
+  // C/N0 sums, the 64-bit one in halves
   always_ff @(posedge clk_i) begin
-    if (state_q == StSum && step_q == 5'd0) begin
-      s1_q <= state_i.cn0_s1 + SumAbsW'(prompt_i_mag);
-      s2_q <= state_i.cn0_s2 + SumSqW'(value_q[VSqI]);
-    end else if (state_q == StSum && step_q == 5'd1) begin
-      s2_q <= s2_q + SumSqW'(value_q[VSqQ]);
+    if (state_q == StSum) begin
+      unique case (step_q)
+        5'd0: begin
+          s1_q <= state_i.cn0_s1 + SumAbsW'(prompt_i_mag_q);
+          {s2_carry_q, s2_q[HalfW-1:0]} <= {1'b0, state_i.cn0_s2[HalfW-1:0]} +
+              {1'b0, value_q[VSqI][HalfW-1:0]};
+        end
+        5'd1: begin
+          s2_q[SumSqW-1:HalfW] <=
+              add_high(state_i.cn0_s2[SumSqW-1:HalfW], value_q[VSqI][IntegW-1:HalfW], s2_carry_q);
+        end
+        5'd2: begin
+          {s2_carry_q, s2_q[HalfW-1:0]} <= {1'b0, s2_q[HalfW-1:0]} +
+              {1'b0, value_q[VSqQ][HalfW-1:0]};
+        end
+        5'd3: begin
+          s2_q[SumSqW-1:HalfW] <=
+              add_high(s2_q[SumSqW-1:HalfW], value_q[VSqQ][IntegW-1:HalfW], s2_carry_q);
+        end
+        default: ;
+      endcase
     end else if (state_q == StNorm) begin
       logic [6:0] length;
-      logic [3:0] shift;
       length = bit_length(s2_q);
-      shift  = length > 7'd46 ? 4'((length - 7'd45) >> 1) : 4'd0;
-      s1_q <= s1_q >> shift;
-      s2_q <= s2_q >> (2 * shift);
+      norm_shift_q <= length > 7'd46 ? 4'((length - 7'd45) >> 1) : 4'd0;
+    end else if (state_q == StNormShift) begin
+      s1_q <= s1_q >> norm_shift_q;
+      s2_q <= s2_q >> (2 * norm_shift_q);
     end
   end
 
@@ -533,7 +673,12 @@ module sx_loop_calc
   // quotient has 16 fraction bits
   always_ff @(posedge clk_i) begin
     if (state_q == StDiff) begin
-      diff_q <= value_q[VPDen] - value_q[VPNum];
+      {diff_borrow_q, diff_q[HalfW-1:0]} <= {1'b0, value_q[VPDen][HalfW-1:0]} -
+          {1'b0, value_q[VPNum][HalfW-1:0]};
+    end
+    if (state_q == StDiffHigh) begin
+      diff_q[IntegW-1:HalfW] <=
+          add_high(value_q[VPDen][IntegW-1:HalfW], ~value_q[VPNum][IntegW-1:HalfW], !diff_borrow_q);
     end
     if (state_q == StScale) begin
       logic [IntegW-1:0] den;
@@ -551,7 +696,11 @@ module sx_loop_calc
       quot_q <= div_rsp_quot_i;
     end
     if (state_q == StLog) begin
-      log_diff_q <= 16'(log_quot) - 16'(log_chips);
+      log_quot_q  <= log_quot;
+      log_chips_q <= log_chips;
+    end
+    if (state_q == StLogDiff) begin
+      log_diff_q <= 16'(log_quot_q) - 16'(log_chips_q);
     end
   end
 
@@ -560,9 +709,9 @@ module sx_loop_calc
     if (!rst_ni) begin
       cn0_q <= '0;
       cn0_valid_q <= 1'b0;
-    end else if (state_q == StDb && step_q != '0 && pipe_empty) begin
+    end else if (state_q == StDb && step_q == 5'd2) begin
       logic signed [IntegW-1:0] level;
-      level = add_sat(value_q[VPDb], IntegW'(Cn0Offset));
+      level = add_sum;
       if (quot_q == '0 || level < 0) begin
         cn0_q <= '0;
       end else if (level > IntegW'({Cn0W{1'b1}})) begin
@@ -608,7 +757,8 @@ module sx_loop_calc
   `SX_ASSERT(DivRspOnlyWhenWaiting, div_rsp_valid_i |-> state_q == StDivWait)
   `SX_ASSERT(DivReqHeld, div_req_valid_o && !div_req_ready_i |=> div_req_valid_o && $stable
                          (div_req_o))
-  `SX_ASSERT(PipeNeverOverfills, in_flight_q <= 3'd4)
+  `SX_ASSERT_STATIC(RateFieldMask, MaxCodeRate == CodeRateW'((64'd1 << RateBits) - 1))
+  `SX_ASSERT(PipeNeverOverfills, in_flight_q <= 3'd5)
   `SX_ASSERT(InputsStable, busy_o && !done_o |=> $stable(in_i) && $stable(state_i))
 
 endmodule

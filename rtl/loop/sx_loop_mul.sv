@@ -1,5 +1,7 @@
-// Shared unsigned 48 x 32 multiplier of the loop engine, three stages of
-// 16 x 16 partial products, two row sums and one final add. A tag travels
+// Shared unsigned 48 x 32 multiplier of the loop engine. The operands are
+// registered first, then we form twelve 16 x 8 partial products, compress them
+// to a sum and a carry vector, and add those in three chunks with both carry-in
+// values, so the product is a carry select on the last registers. A tag travels
 // with each product.
 
 `include "sx_assert.svh"
@@ -20,14 +22,44 @@ module sx_loop_mul
     output logic [ TagW-1:0] tag_o
 );
 
-  localparam int unsigned Part = 16;
-  localparam int unsigned RowW = MulAW + Part;
+  localparam int unsigned PartA = 16;
+  localparam int unsigned PartB = 8;
+  localparam int unsigned RowsA = MulAW / PartA;
+  localparam int unsigned RowsB = MulBW / PartB;
+  localparam int unsigned PartW = PartA + PartB;
+  localparam int unsigned Stages = 4;
 
-  logic [2:0][1:0][2*Part-1:0] partial_q;
-  logic [1:0][RowW-1:0] row_q;
-  logic [MulPW-1:0] product_q;
-  logic [2:0] valid_q;
-  logic [2:0][TagW-1:0] tag_q;
+  // Chunks of the final add
+  localparam int unsigned LowW = 27;
+  localparam int unsigned MidW = 27;
+  localparam int unsigned HighW = MulPW - LowW - MidW;
+
+  typedef struct packed {
+    logic [MulPW-1:0] sum_bits;
+    logic [MulPW-1:0] carry_bits;
+  } csa_t;
+
+  logic [MulAW-1:0] a_q;
+  logic [MulBW-1:0] b_q;
+  logic [RowsA-1:0][RowsB-1:0][PartW-1:0] partial_q;
+  csa_t reduced;
+  csa_t reduced_q;
+  logic [LowW:0] low_q;
+  logic [MidW:0] mid_q;
+  logic [MidW:0] mid_inc_q;
+  logic [HighW-1:0] high_q;
+  logic [HighW-1:0] high_inc_q;
+  logic [MidW:0] mid;
+  logic [Stages-1:0] valid_q;
+  logic [Stages-1:0][TagW-1:0] tag_q;
+
+  // Three to two compressor
+  function automatic csa_t compress(logic [MulPW-1:0] x, logic [MulPW-1:0] y, logic [MulPW-1:0] z);
+    csa_t out;
+    out.sum_bits   = x ^ y ^ z;
+    out.carry_bits = ((x & y) | (x & z) | (y & z)) << 1;
+    return out;
+  endfunction
 
   // Valid and tag pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -35,37 +67,81 @@ module sx_loop_mul
       valid_q <= '0;
       tag_q   <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], valid_i};
-      tag_q   <= {tag_q[1:0], tag_i};
+      valid_q <= {valid_q[Stages-2:0], valid_i};
+      tag_q   <= {tag_q[Stages-2:0], tag_i};
     end
+  end
+
+  // Operands
+  always_ff @(posedge clk_i) begin
+    a_q <= a_i;
+    b_q <= b_i;
   end
 
   // Partial products
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < 3; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        partial_q[i][j] <= a_i[i*Part+:Part] * b_i[j*Part+:Part];
+    for (int i = 0; i < RowsA; i++) begin
+      for (int j = 0; j < RowsB; j++) begin
+        partial_q[i][j] <= a_q[i*PartA+:PartA] * b_q[j*PartB+:PartB];
       end
     end
   end
 
-  // Row sums, one per half of b
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < 2; j++) begin
-      row_q[j] <= RowW'(partial_q[0][j]) + (RowW'(partial_q[1][j]) << Part) +
-          (RowW'(partial_q[2][j]) << (2 * Part));
+  // Carry-save reduction, twelve vectors to two in five levels. The vectors
+  // are taken modulo 2^80, which is exact because the product fits.
+  always_comb begin
+    logic [MulPW-1:0] terms[RowsA*RowsB];
+    csa_t level1[4];
+    csa_t level2[2];
+    csa_t level3[2];
+    csa_t level4;
+
+    for (int i = 0; i < RowsA; i++) begin
+      for (int j = 0; j < RowsB; j++) begin
+        terms[i*RowsB+j] = MulPW'(partial_q[i][j]) << (i * PartA + j * PartB);
+      end
     end
+
+    for (int k = 0; k < 4; k++) begin
+      level1[k] = compress(terms[3*k], terms[3*k+1], terms[3*k+2]);
+    end
+    level2[0] = compress(level1[0].sum_bits, level1[0].carry_bits, level1[1].sum_bits);
+    level2[1] = compress(level1[1].carry_bits, level1[2].sum_bits, level1[2].carry_bits);
+    level3[0] = compress(level2[0].sum_bits, level2[0].carry_bits, level2[1].sum_bits);
+    level3[1] = compress(level2[1].carry_bits, level1[3].sum_bits, level1[3].carry_bits);
+    level4 = compress(level3[0].sum_bits, level3[0].carry_bits, level3[1].sum_bits);
+    reduced = compress(level4.sum_bits, level4.carry_bits, level3[1].carry_bits);
   end
 
-  // Final add
   always_ff @(posedge clk_i) begin
-    product_q <= MulPW'(row_q[0]) + (MulPW'(row_q[1]) << Part);
+    reduced_q <= reduced;
   end
 
-  assign valid_o   = valid_q[2];
-  assign product_o = product_q;
-  assign tag_o     = tag_q[2];
+  // Chunk sums for a carry-in of zero and of one, the carry entering below
+  // the LSB
+  always_ff @(posedge clk_i) begin
+    // verilator lint_off UNUSEDSIGNAL
+    logic [MidW+1:0] mid_inc;
+    logic [ HighW:0] high_inc;
+    // verilator lint_on UNUSEDSIGNAL
+    low_q <= {1'b0, reduced_q.sum_bits[LowW-1:0]} + {1'b0, reduced_q.carry_bits[LowW-1:0]};
+    mid_q <= {1'b0, reduced_q.sum_bits[LowW+:MidW]} + {1'b0, reduced_q.carry_bits[LowW+:MidW]};
+    mid_inc = {1'b0, reduced_q.sum_bits[LowW+:MidW], 1'b1} +
+        {1'b0, reduced_q.carry_bits[LowW+:MidW], 1'b1};
+    mid_inc_q <= mid_inc[MidW+1:1];
+    high_q <= reduced_q.sum_bits[MulPW-1-:HighW] + reduced_q.carry_bits[MulPW-1-:HighW];
+    high_inc = {reduced_q.sum_bits[MulPW-1-:HighW], 1'b1} +
+        {reduced_q.carry_bits[MulPW-1-:HighW], 1'b1};
+    high_inc_q <= high_inc[HighW:1];
+  end
 
+  // Carry select
+  assign mid = low_q[LowW] ? mid_inc_q : mid_q;
+  assign product_o = {mid[MidW] ? high_inc_q : high_q, mid[MidW-1:0], low_q[LowW-1:0]};
+  assign valid_o = valid_q[Stages-1];
+  assign tag_o = tag_q[Stages-1];
+
+  `SX_ASSERT_STATIC(WidthsSplit, MulAW % PartA == 0 && MulBW % PartB == 0 && HighW > 0)
   `SX_ASSERT_KNOWN(ValidKnown, valid_o)
   `SX_ASSERT(OperandsKnown, valid_i |-> !$isunknown({a_i, b_i, tag_i}))
 

@@ -650,7 +650,7 @@ module tb_loop;
           "restarted loop did not settle");
 
     // Update latency without a C/N0 estimate
-    run_latency(40, 70);
+    run_latency(40, 84);
 
     // Burst over 95 channels, then a reset in mid-burst
     run_burst(95);

@@ -114,7 +114,7 @@ one unit, and `make coverage` measures line coverage over the test list.
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
 | victim's share of search cost over 200 jobs, weights 1:1 and 3:1 | 0.500 and 0.255 | 0.500 and 0.250 within 5% | `make test` (search_unit) |
 | start delay of a job queued by an idle client | 13,202 cycles | one maximal job | `make test` (search_unit) |
-| discriminator and loop update per interval in a 95-interval burst | 72 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
+| discriminator and loop update per interval in a 95-interval burst | 72 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
 | planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 

@@ -288,6 +288,21 @@ interval over a burst of 95 intervals, well under the 1,000 cycles allowed,
 so the discriminator's queue and our own four entries absorb a burst of 95
 intervals in one round.
 
+Synthesis
+---------
+
+``make synth SYNTH_UNIT=sx_loop`` synthesizes the engine alone and times it
+at the slow corner before placement:
+
+=====================  ===========================
+figure                 value
+=====================  ===========================
+cells                  43,269
+flops                  6,226
+macros                 six ``fakeregfile_128x64``
+worst setup slack      +251 ps
+=====================  ===========================
+
 Verification
 ------------
 

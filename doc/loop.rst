@@ -68,6 +68,28 @@ count and the C/N0 sums unchanged and sends no commands. It still counts
 towards the record period, and a tracking record that falls on it carries the
 invalid flag.
 
+Modules
+-------
+
+==================  ===========================================================
+module              contents
+==================  ===========================================================
+``sx_loop``         intake queue, state RAM, seed, lock detector, loss-of-lock
+                    count, control writes and records
+``sx_loop_calc``    update sequence, coefficient and filter program,
+                    multiplier issue, product scaling and the result store
+``sx_loop_mul``     pipelined 48 x 32 multiplier
+``sx_loop_sum``     two-cycle saturating adder, filter integrators, commanded
+                    frequency and the aided code rate
+``sx_loop_cn0``     C/N0 sums, normalization, divider request, logarithms and
+                    the estimate in dB-Hz
+``sx_loop_log``     base-2 logarithm from a 64-entry table
+==================  ===========================================================
+
+The sequence in ``sx_loop_calc`` drives ``sx_loop_sum`` and ``sx_loop_cn0``
+with its state and step count, and both read the result store directly. The
+split therefore adds no register and no cycle to an update.
+
 Carrier loop
 ------------
 

@@ -1,8 +1,8 @@
 // Arithmetic of one loop update. We derive the filter coefficients from the
-// bandwidths and the coherent time, run the carrier and code filters, and every
-// few intervals form the C/N0 estimate through the shared divider. All products
-// go through one pipelined multiplier, issued in waves of independent steps,
-// and the wide signed sums through one two-cycle saturating adder.
+// bandwidths and the coherent time and run the carrier and code filters, and
+// every few intervals we form the C/N0 estimate. All products go through one
+// pipelined multiplier, issued in waves of independent steps, and the wide
+// signed sums through the two-cycle saturating adder of sx_loop_sum.
 
 `include "sx_assert.svh"
 
@@ -27,38 +27,6 @@ module sx_loop_calc
     input  logic        [DivQuotW-1:0] div_rsp_quot_i
 );
 
-  typedef enum logic [4:0] {
-    VKd,
-    VW,
-    VWf,
-    VWg,
-    VWgf,
-    VDll,
-    VSqI,
-    VSqQ,
-    VT,
-    VOut,
-    VVelF,
-    VX,
-    VXf,
-    VAx,
-    VX2,
-    VAccF,
-    VVel,
-    VAcc,
-    VPAcc,
-    VPAccF,
-    VPVel,
-    VPVelF,
-    VPOut,
-    VPDll,
-    VPAid,
-    VPNum,
-    VPDen,
-    VPDb
-  } value_e;
-
-  localparam int unsigned NumValues = 28;
   localparam int unsigned LastCoefStep = 23;
 
   typedef enum logic [1:0] {
@@ -85,30 +53,8 @@ module sx_loop_calc
     logic       neg;
   } tag_t;
 
-  typedef enum logic [3:0] {
-    StIdle,
-    StCoef,
-    StSum,
-    StAid,
-    StNorm,
-    StNormShift,
-    StCn0Mul,
-    StDiff,
-    StDiffHigh,
-    StScale,
-    StDivReq,
-    StDivWait,
-    StLog,
-    StLogDiff,
-    StDb,
-    StDone
-  } state_e;
-
-  localparam int unsigned HalfW = IntegW / 2;
-  localparam int unsigned RateBits = $clog2(MaxCodeRate);
-
-  state_e state_q;
-  state_e state_d;
+  calc_state_e state_q;
+  calc_state_e state_d;
   logic [4:0] step_q;
   logic [4:0] step_d;
   logic signed [IntegW-1:0] value_q[NumValues];
@@ -155,68 +101,16 @@ module sx_loop_calc
   logic cn0_due;
   logic [6:0] cn0_len;
 
-  logic signed [IntegW-1:0] acc_q;
-  logic signed [IntegW-1:0] vel_q;
-  logic signed [CarrFreqW-1:0] freq_q;
-  logic [CodeRateW-1:0] code_rate_q;
-  logic [SumAbsW-1:0] s1_q;
-  logic [SumSqW-1:0] s2_q;
-  logic s2_carry_q;
-  logic [3:0] norm_shift_q;
-  logic [MulAW-1:0] num_q;
-  logic [DivDenW-1:0] den_q;
-  logic signed [IntegW-1:0] diff_q;
-  logic diff_borrow_q;
-  logic signed [IntegW-1:0] aided_rate_q;
-  logic [DivQuotW-1:0] quot_q;
-  logic [14:0] log_quot;
-  logic [14:0] log_chips;
-  logic [14:0] log_quot_q;
-  logic [14:0] log_chips_q;
-  logic signed [15:0] log_diff_q;
-
-  logic signed [IntegW-1:0] add_x;
-  logic signed [IntegW-1:0] add_y;
-  logic add_cin;
-  logic [HalfW:0] add_low_q;
-  logic [HalfW:0] add_high_q;
-  logic [HalfW:0] add_high_inc_q;
-  logic [HalfW:0] add_x_high;
-  logic [HalfW:0] add_y_high;
-  logic signed [IntegW-1:0] add_sum;
-  logic [Cn0W-1:0] cn0_q;
-  logic cn0_valid_q;
-
-  // Sum with a carry in as one adder, the carry entering below the LSB
-  function automatic logic [HalfW:0] add_carry(logic [HalfW:0] x, logic [HalfW:0] y, logic carry);
-    // verilator lint_off UNUSEDSIGNAL
-    logic [HalfW+1:0] sum;
-    // verilator lint_on UNUSEDSIGNAL
-    sum = {x, 1'b1} + {y, carry};
-    return sum[HalfW+1:1];
-  endfunction
-
-  function automatic logic [HalfW-1:0] add_high(logic [HalfW-1:0] x, logic [HalfW-1:0] y,
-                                                logic carry);
-    return HalfW'(add_carry({1'b0, x}, {1'b0, y}, carry));
-  endfunction
-
-  // A product as an adder operand, inverted with a carry in of one when negative
-  function automatic logic [IntegW:0] product_operand(value_e index);
-    return value_neg_q[index] ? {1'b1, ~value_q[index]} : {1'b0, value_q[index]};
-  endfunction
-
-  // Number of significant bits
-  function automatic logic [6:0] bit_length(logic [63:0] x);
-    logic [6:0] length;
-    length = '0;
-    for (int i = 0; i < 64; i++) begin
-      if (x[i]) begin
-        length = 7'(i + 1);
-      end
-    end
-    return length;
-  endfunction
+  logic signed [IntegW-1:0] sum;
+  logic signed [IntegW-1:0] acc;
+  logic signed [IntegW-1:0] vel;
+  logic signed [CarrFreqW-1:0] freq;
+  logic [CodeRateW-1:0] code_rate;
+  logic [SumAbsW-1:0] s1;
+  logic [SumSqW-1:0] s2;
+  logic signed [15:0] log_diff;
+  logic [Cn0W-1:0] cn0;
+  logic cn0_valid;
 
   function automatic op_t make_op(logic barrier, logic [MulAW-1:0] a, logic [MulBW-1:0] b,
                                   value_e dest, logic [5:0] shift, sat_e sat, logic neg);
@@ -259,7 +153,7 @@ module sx_loop_calc
 
   // Interval operands, held for the update
   always_ff @(posedge clk_i) begin
-    if (state_q == StIdle && start_i) begin
+    if (state_q == CalcIdle && start_i) begin
       phase_mag_q <= phase_mag;
       freq_mag_q <= freq_mag;
       code_mag_q <= code_mag;
@@ -355,32 +249,32 @@ module sx_loop_calc
     mul_b = op.b;
 
     unique case (state_q)
-      StCoef:  issue = op.valid && (!op.barrier || pipe_empty);
-      StAid: begin
+      CalcCoef: issue = op.valid && (!op.barrier || pipe_empty);
+      CalcAid: begin
         issue  = step_q == '0;
-        mul_a  = freq_q[CarrFreqW-1] ? MulAW'(-freq_q) : MulAW'(freq_q);
+        mul_a  = freq[CarrFreqW-1] ? MulAW'(-freq) : MulAW'(freq);
         mul_b  = AidFactor;
-        tag_in = '{dest: VPAid, shift: 6'd48, sat: Sat32, neg: freq_q[CarrFreqW-1]};
+        tag_in = '{dest: VPAid, shift: 6'd48, sat: Sat32, neg: freq[CarrFreqW-1]};
       end
-      StCn0Mul: begin
+      CalcCn0Mul: begin
         issue = step_q < 5'd2;
         if (step_q == '0) begin
-          mul_a  = MulAW'(s1_q);
-          mul_b  = MulBW'(s1_q);
+          mul_a  = MulAW'(s1);
+          mul_b  = MulBW'(s1);
           tag_in = '{dest: VPNum, shift: 6'd0, sat: Sat63, neg: 1'b0};
         end else begin
-          mul_a  = MulAW'(s2_q);
+          mul_a  = MulAW'(s2);
           mul_b  = MulBW'(cn0_len);
           tag_in = '{dest: VPDen, shift: 6'd0, sat: Sat63, neg: 1'b0};
         end
       end
-      StDb: begin
+      CalcDb: begin
         issue  = step_q == '0;
-        mul_a  = log_diff_q[15] ? MulAW'(-log_diff_q) : MulAW'(log_diff_q);
+        mul_a  = log_diff[15] ? MulAW'(-log_diff) : MulAW'(log_diff);
         mul_b  = DbPerOctave;
-        tag_in = '{dest: VPDb, shift: 6'd18, sat: Sat32, neg: log_diff_q[15]};
+        tag_in = '{dest: VPDb, shift: 6'd18, sat: Sat32, neg: log_diff[15]};
       end
-      default: issue = 1'b0;
+      default:  issue = 1'b0;
     endcase
   end
 
@@ -437,19 +331,48 @@ module sx_loop_calc
     end
   end
 
-  // Log of the quotient and of the coherent time in chips
-  sx_loop_log u_log_quot (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .value_i(quot_q | 32'd1),
-      .log_o  (log_quot)
+  // Wide sums
+  sx_loop_sum u_sum (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .calc_state_i(state_q),
+      .step_i      (step_q),
+      .third_i     (third),
+      .acc_i       (state_i.acc),
+      .vel_i       (state_i.vel),
+      .value_i     (value_q),
+      .value_neg_i (value_neg_q),
+      .sum_o       (sum),
+      .acc_o       (acc),
+      .vel_o       (vel),
+      .freq_o      (freq),
+      .code_rate_o (code_rate)
   );
 
-  sx_loop_log u_log_chips (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .value_i(32'(value_q[VKd][19:0]) | 32'd1),
-      .log_o  (log_chips)
+  // C/N0 estimate
+  sx_loop_cn0 u_cn0 (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .calc_state_i   (state_q),
+      .step_i         (step_q),
+      .s1_i           (state_i.cn0_s1),
+      .s2_i           (state_i.cn0_s2),
+      .cn0_i          (state_i.cn0),
+      .cn0_valid_i    (state_i.cn0_valid),
+      .prompt_mag_i   (prompt_i_mag_q),
+      .value_i        (value_q),
+      .sum_i          (sum),
+      .s1_o           (s1),
+      .s2_o           (s2),
+      .log_diff_o     (log_diff),
+      .cn0_o          (cn0),
+      .cn0_valid_o    (cn0_valid),
+      .div_req_valid_o(div_req_valid_o),
+      .div_req_ready_i(div_req_ready_i),
+      .div_req_o      (div_req_o),
+      .div_rsp_valid_i(div_rsp_valid_i),
+      .div_rsp_quot_i (div_rsp_quot_i)
   );
 
   // Sequence
@@ -458,83 +381,83 @@ module sx_loop_calc
     step_d  = step_q;
 
     unique case (state_q)
-      StIdle: begin
+      CalcIdle: begin
         if (start_i) begin
-          state_d = StCoef;
+          state_d = CalcCoef;
           step_d  = '0;
         end
       end
-      StCoef: begin
+      CalcCoef: begin
         if (step_q > 5'(LastCoefStep)) begin
           if (pipe_empty) begin
-            state_d = StSum;
+            state_d = CalcSum;
             step_d  = '0;
           end
         end else if (issue) begin
           step_d = step_q + 5'd1;
         end
       end
-      StSum: begin
+      CalcSum: begin
         step_d = step_q + 5'd1;
         if (step_q == 5'd11) begin
-          state_d = StAid;
+          state_d = CalcAid;
           step_d  = '0;
         end
       end
-      StAid: begin
+      CalcAid: begin
         if (step_q != 5'd1 || pipe_empty) begin
           step_d = step_q + 5'd1;
         end
         if (step_q == 5'd4) begin
-          state_d = cn0_due ? StNorm : StDone;
+          state_d = cn0_due ? CalcNorm : CalcDone;
           step_d  = '0;
         end
       end
-      StNorm:     state_d = StNormShift;
-      StNormShift: begin
-        state_d = StCn0Mul;
+      CalcNorm:     state_d = CalcNormShift;
+      CalcNormShift: begin
+        state_d = CalcCn0Mul;
         step_d  = '0;
       end
-      StCn0Mul: begin
+      CalcCn0Mul: begin
         step_d = step_q < 5'd2 ? step_q + 5'd1 : step_q;
         if (step_q == 5'd2 && pipe_empty) begin
-          state_d = StDiff;
+          state_d = CalcDiff;
         end
       end
-      StDiff:     state_d = StDiffHigh;
-      StDiffHigh: state_d = StScale;
-      StScale:    state_d = StDivReq;
-      StDivReq: begin
+      CalcDiff:     state_d = CalcDiffHigh;
+      CalcDiffHigh: state_d = CalcScale;
+      CalcScale:    state_d = CalcDivReq;
+      CalcDivReq: begin
         if (div_req_ready_i) begin
-          state_d = StDivWait;
+          state_d = CalcDivWait;
         end
       end
-      StDivWait: begin
+      CalcDivWait: begin
         if (div_rsp_valid_i) begin
-          state_d = StLog;
+          state_d = CalcLog;
         end
       end
-      StLog:      state_d = StLogDiff;
-      StLogDiff: begin
-        state_d = StDb;
+      CalcLog:      state_d = CalcLogDiff;
+      CalcLogDiff: begin
+        state_d = CalcDb;
         step_d  = '0;
       end
-      StDb: begin
+      CalcDb: begin
         if (step_q != 5'd1 || pipe_empty) begin
           step_d = step_q + 5'd1;
         end
         if (step_q == 5'd2) begin
-          state_d = StDone;
+          state_d = CalcDone;
         end
       end
-      StDone:     state_d = StIdle;
-      default:    state_d = StIdle;
+      CalcDone:     state_d = CalcIdle;
+      default:      state_d = CalcIdle;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StIdle;
+      state_q <= CalcIdle;
       step_q  <= '0;
     end else begin
       state_q <= state_d;
@@ -542,222 +465,30 @@ module sx_loop_calc
     end
   end
 
-  // Saturating adder operands
-  always_comb begin
-    add_x   = '0;
-    add_y   = '0;
-    add_cin = 1'b0;
-    if (state_q == StSum) begin
-      unique case (step_q)
-        5'd0: begin
-          add_x = state_i.acc;
-          {add_cin, add_y} = product_operand(VPAcc);
-        end
-        5'd2: begin
-          add_x = acc_q;
-          {add_cin, add_y} = product_operand(VPAccF);
-        end
-        5'd4: begin
-          add_x = state_i.vel;
-          add_y = acc_q;
-        end
-        5'd6: begin
-          add_x = vel_q;
-          {add_cin, add_y} = product_operand(VPVel);
-        end
-        5'd8: begin
-          add_x = vel_q;
-          {add_cin, add_y} = product_operand(VPVelF);
-        end
-        5'd10: begin
-          add_x = vel_q;
-          {add_cin, add_y} = product_operand(VPOut);
-        end
-        default: ;
-      endcase
-    end else if (state_q == StAid && step_q == 5'd1) begin
-      add_x = IntegW'(NominalCodeRate);
-      {add_cin, add_y} = product_operand(VPAid);
-    end else if (state_q == StAid && step_q == 5'd3) begin
-      add_x = aided_rate_q;
-      {add_cin, add_y} = product_operand(VPDll);
-    end else if (state_q == StDb && step_q == 5'd1) begin
-      add_x = IntegW'(Cn0Offset);
-      {add_cin, add_y} = product_operand(VPDb);
-    end
-  end
-
-  // We add the halves in one cycle, the upper one for both carries, and
-  // select and saturate in the next, because a 64-bit add does not fit.
-  assign add_x_high = {add_x[IntegW-1], add_x[IntegW-1:HalfW]};
-  assign add_y_high = {add_y[IntegW-1], add_y[IntegW-1:HalfW]};
-
-  always_ff @(posedge clk_i) begin
-    add_low_q <= add_carry({1'b0, add_x[HalfW-1:0]}, {1'b0, add_y[HalfW-1:0]}, add_cin);
-    add_high_q <= add_carry(add_x_high, add_y_high, 1'b0);
-    add_high_inc_q <= add_carry(add_x_high, add_y_high, 1'b1);
-  end
-
-  always_comb begin
-    logic [HalfW:0] high;
-    high = add_low_q[HalfW] ? add_high_inc_q : add_high_q;
-    add_sum = {high[HalfW-1:0], add_low_q[HalfW-1:0]};
-    if (high[HalfW] != high[HalfW-1]) begin
-      add_sum = high[HalfW] ? {1'b1, {(IntegW - 1) {1'b0}}} : {1'b0, {(IntegW - 1) {1'b1}}};
-    end
-  end
-
-  // Filter sums, two cycles each
-  always_ff @(posedge clk_i) begin
-    if (state_q == StSum) begin
-      unique case (step_q)
-        5'd1, 5'd3: acc_q <= third ? add_sum : '0;
-        5'd5, 5'd7, 5'd9: vel_q <= add_sum;
-        5'd11: freq_q <= CarrFreqW'(add_sum >>> IntegFrac);
-        default: ;
-      endcase
-    end
-  end
-
-  // Code rate from the nominal rate, carrier aiding and the DLL, clamped to
-  // the CODE_RATE field
-  always_ff @(posedge clk_i) begin
-    if (state_q == StAid && step_q == 5'd2) begin
-      aided_rate_q <= add_sum;
-    end
-    if (state_q == StAid && step_q == 5'd4) begin
-      if (add_sum[IntegW-1]) begin
-        code_rate_q <= '0;
-      end else if (|add_sum[IntegW-2:RateBits]) begin
-        code_rate_q <= MaxCodeRate;
-      end else begin
-        code_rate_q <= CodeRateW'(add_sum);
-      end
-    end
-  end
-
-  // C/N0 sums, the 64-bit one in halves
-  always_ff @(posedge clk_i) begin
-    if (state_q == StSum) begin
-      unique case (step_q)
-        5'd0: begin
-          s1_q <= state_i.cn0_s1 + SumAbsW'(prompt_i_mag_q);
-          {s2_carry_q, s2_q[HalfW-1:0]} <= {1'b0, state_i.cn0_s2[HalfW-1:0]} +
-              {1'b0, value_q[VSqI][HalfW-1:0]};
-        end
-        5'd1: begin
-          s2_q[SumSqW-1:HalfW] <=
-              add_high(state_i.cn0_s2[SumSqW-1:HalfW], value_q[VSqI][IntegW-1:HalfW], s2_carry_q);
-        end
-        5'd2: begin
-          {s2_carry_q, s2_q[HalfW-1:0]} <= {1'b0, s2_q[HalfW-1:0]} +
-              {1'b0, value_q[VSqQ][HalfW-1:0]};
-        end
-        5'd3: begin
-          s2_q[SumSqW-1:HalfW] <=
-              add_high(s2_q[SumSqW-1:HalfW], value_q[VSqQ][IntegW-1:HalfW], s2_carry_q);
-        end
-        default: ;
-      endcase
-    end else if (state_q == StNorm) begin
-      logic [6:0] length;
-      length = bit_length(s2_q);
-      norm_shift_q <= length > 7'd46 ? 4'((length - 7'd45) >> 1) : 4'd0;
-    end else if (state_q == StNormShift) begin
-      s1_q <= s1_q >> norm_shift_q;
-      s2_q <= s2_q >> (2 * norm_shift_q);
-    end
-  end
-
-  // Divider operands: the denominator keeps 16 significant bits, and the
-  // quotient has 16 fraction bits
-  always_ff @(posedge clk_i) begin
-    if (state_q == StDiff) begin
-      {diff_borrow_q, diff_q[HalfW-1:0]} <= {1'b0, value_q[VPDen][HalfW-1:0]} -
-          {1'b0, value_q[VPNum][HalfW-1:0]};
-    end
-    if (state_q == StDiffHigh) begin
-      diff_q[IntegW-1:HalfW] <=
-          add_high(value_q[VPDen][IntegW-1:HalfW], ~value_q[VPNum][IntegW-1:HalfW], !diff_borrow_q);
-    end
-    if (state_q == StScale) begin
-      logic [IntegW-1:0] den;
-      logic [6:0] length;
-      logic [6:0] shift;
-      logic [IntegW-1:0] num;
-      den = diff_q < 0 ? '0 : diff_q;
-      length = bit_length(den);
-      shift = length > 7'd16 ? length - 7'd16 : 7'd0;
-      den_q <= DivDenW'(den >> shift);
-      num = value_q[VPNum] >> shift;
-      num_q <= |num[IntegW-1:MulAW-16] ? {MulAW{1'b1}} : {num[MulAW-17:0], 16'd0};
-    end
-    if (state_q == StDivWait && div_rsp_valid_i) begin
-      quot_q <= div_rsp_quot_i;
-    end
-    if (state_q == StLog) begin
-      log_quot_q  <= log_quot;
-      log_chips_q <= log_chips;
-    end
-    if (state_q == StLogDiff) begin
-      log_diff_q <= 16'(log_quot_q) - 16'(log_chips_q);
-    end
-  end
-
-  // Estimate in 2^-8 dB-Hz
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cn0_q <= '0;
-      cn0_valid_q <= 1'b0;
-    end else if (state_q == StDb && step_q == 5'd2) begin
-      logic signed [IntegW-1:0] level;
-      level = add_sum;
-      if (quot_q == '0 || level < 0) begin
-        cn0_q <= '0;
-      end else if (level > IntegW'({Cn0W{1'b1}})) begin
-        cn0_q <= '1;
-      end else begin
-        cn0_q <= Cn0W'(level);
-      end
-      cn0_valid_q <= 1'b1;
-    end else if (state_q == StIdle && start_i) begin
-      cn0_q <= state_i.cn0;
-      cn0_valid_q <= state_i.cn0_valid;
-    end
-  end
-
   // Outputs
   always_comb begin
     state_o = state_i;
-    state_o.acc = acc_q;
-    state_o.vel = vel_q;
+    state_o.acc = acc;
+    state_o.vel = vel;
     if (cn0_due) begin
       state_o.cn0_s1 = '0;
       state_o.cn0_s2 = '0;
       state_o.cn0_count = '0;
     end else begin
-      state_o.cn0_s1 = s1_q;
-      state_o.cn0_s2 = s2_q;
+      state_o.cn0_s1 = s1;
+      state_o.cn0_s2 = s2;
       state_o.cn0_count = state_i.cn0_count + 6'd1;
     end
-    state_o.cn0 = cn0_q;
-    state_o.cn0_valid = cn0_valid_q;
+    state_o.cn0 = cn0;
+    state_o.cn0_valid = cn0_valid;
   end
 
-  assign cmd_o.carr_freq = freq_q;
-  assign cmd_o.code_rate = code_rate_q;
-  assign busy_o = state_q != StIdle;
-  assign done_o = state_q == StDone;
+  assign cmd_o.carr_freq = freq;
+  assign cmd_o.code_rate = code_rate;
+  assign busy_o = state_q != CalcIdle;
+  assign done_o = state_q == CalcDone;
 
-  assign div_req_valid_o = state_q == StDivReq;
-  assign div_req_o.num = num_q;
-  assign div_req_o.den = den_q;
-
-  `SX_ASSERT(StartWhenIdle, start_i |-> state_q == StIdle)
-  `SX_ASSERT(DivRspOnlyWhenWaiting, div_rsp_valid_i |-> state_q == StDivWait)
-  `SX_ASSERT(DivReqHeld, div_req_valid_o && !div_req_ready_i |=> div_req_valid_o && $stable
-                         (div_req_o))
-  `SX_ASSERT_STATIC(RateFieldMask, MaxCodeRate == CodeRateW'((64'd1 << RateBits) - 1))
+  `SX_ASSERT(StartWhenIdle, start_i |-> state_q == CalcIdle)
   `SX_ASSERT(PipeNeverOverfills, in_flight_q <= 3'd5)
   `SX_ASSERT(InputsStable, busy_o && !done_o |=> $stable(in_i) && $stable(state_i))
 

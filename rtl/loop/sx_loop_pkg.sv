@@ -12,6 +12,7 @@ package sx_loop_pkg;
   localparam int unsigned SumSqW = 64;
   localparam int unsigned Cn0W = 16;
   localparam int unsigned LolW = 32;
+  localparam int unsigned HalfW = IntegW / 2;
 
   // Multiplier operands
   localparam int unsigned MulAW = 48;
@@ -71,5 +72,73 @@ package sx_loop_pkg;
   // C/N0: 10 log10(2) in 2^-16, and 10 log10(1.023e6 / 2^16) in 2^-8 dB
   localparam logic [MulBW-1:0] DbPerOctave = 32'd197283;
   localparam int signed Cn0Offset = 3055;
+
+  // Results of the product steps of one update
+  typedef enum logic [4:0] {
+    VKd,
+    VW,
+    VWf,
+    VWg,
+    VWgf,
+    VDll,
+    VSqI,
+    VSqQ,
+    VT,
+    VOut,
+    VVelF,
+    VX,
+    VXf,
+    VAx,
+    VX2,
+    VAccF,
+    VVel,
+    VAcc,
+    VPAcc,
+    VPAccF,
+    VPVel,
+    VPVelF,
+    VPOut,
+    VPDll,
+    VPAid,
+    VPNum,
+    VPDen,
+    VPDb
+  } value_e;
+
+  localparam int unsigned NumValues = 28;
+
+  // Sequence of one update
+  typedef enum logic [3:0] {
+    CalcIdle,
+    CalcCoef,
+    CalcSum,
+    CalcAid,
+    CalcNorm,
+    CalcNormShift,
+    CalcCn0Mul,
+    CalcDiff,
+    CalcDiffHigh,
+    CalcScale,
+    CalcDivReq,
+    CalcDivWait,
+    CalcLog,
+    CalcLogDiff,
+    CalcDb,
+    CalcDone
+  } calc_state_e;
+
+  // Sum with a carry in as one adder, the carry entering below the LSB
+  function automatic logic [HalfW:0] add_carry(logic [HalfW:0] x, logic [HalfW:0] y, logic carry);
+    // verilator lint_off UNUSEDSIGNAL
+    logic [HalfW+1:0] sum;
+    // verilator lint_on UNUSEDSIGNAL
+    sum = {x, 1'b1} + {y, carry};
+    return sum[HalfW+1:1];
+  endfunction
+
+  function automatic logic [HalfW-1:0] add_high(logic [HalfW-1:0] x, logic [HalfW-1:0] y,
+                                                logic carry);
+    return HalfW'(add_carry({1'b0, x}, {1'b0, y}, carry));
+  endfunction
 
 endpackage

@@ -319,10 +319,10 @@ at the slow corner before placement:
 =====================  ===========================
 figure                 value
 =====================  ===========================
-cells                  43,269
+cells                  42,874
 flops                  6,226
 macros                 six ``fakeregfile_128x64``
-worst setup slack      +251 ps
+worst setup slack      +295 ps
 =====================  ===========================
 
 Verification

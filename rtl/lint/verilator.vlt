@@ -12,7 +12,8 @@ lint_off -rule UNDRIVEN -file "syn/asap7_macros_bb.v"
 lint_off -rule UNUSEDSIGNAL -file "syn/asap7_macros_bb.v"
 lint_off -rule DECLFILENAME -file "syn/asap7_macros_bb.v"
 
-// The tick latch feeds the tick store, which is not part of the block yet.
+// The tick batch and the tick store's read port are not connected to the
+// client ports yet.
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'tick_*"
 
 // No register counts the discriminator's overrun strobe yet.

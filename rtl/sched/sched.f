@@ -5,4 +5,5 @@ rtl/sched/sx_sched_balance.sv
 rtl/sched/sx_sched_lanes.sv
 rtl/sched/sx_sched_budget.sv
 rtl/sched/sx_sched_cmd.sv
+rtl/sched/sx_sched_tick.sv
 rtl/sched/sx_sched.sv

@@ -7,30 +7,41 @@ module sx_sched
   import sx_pkg::*;
   import sx_sched_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  part_t                                  part_i,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  part_t                                          part_i,
     // block posts from the ingest
-    input  logic                                   post_valid_i,
-    input  post_t                                  post_i,
+    input  logic                                           post_valid_i,
+    input  post_t                                          post_i,
     // command port, host, loop and search
-    input  logic   [            2:0]               cmd_valid_i,
-    output logic   [            2:0]               cmd_ready_o,
-    input  cmd_t   [            2:0]               cmd_i,
-    output logic   [            2:0]               rsp_valid_o,
-    output rsp_t                                   rsp_o,
+    input  logic        [            2:0]                  cmd_valid_i,
+    output logic        [            2:0]                  cmd_ready_o,
+    input  cmd_t        [            2:0]                  cmd_i,
+    output logic        [            2:0]                  rsp_valid_o,
+    output rsp_t                                           rsp_o,
     // visits to the engine
-    output logic                                   visit_valid_o,
-    input  logic                                   visit_ready_i,
-    output visit_t                                 visit_o,
+    output logic                                           visit_valid_o,
+    input  logic                                           visit_ready_i,
+    output visit_t                                         visit_o,
     // NCO state writeback
-    input  logic                                   nco_wr_valid_i,
-    input  chan_t                                  nco_wr_chan_i,
-    input  nco_t                                   nco_wr_data_i,
+    input  logic                                           nco_wr_valid_i,
+    input  chan_t                                          nco_wr_chan_i,
+    input  nco_t                                           nco_wr_data_i,
     // status for the ports
-    output logic   [NumChannels-1:0]               enabled_o,
-    output logic   [NumChannels-1:0]               draining_o,
-    output logic   [ NumClients-1:0][QuarterW-1:0] cost_o
+    output logic        [NumChannels-1:0]                  enabled_o,
+    output logic        [NumChannels-1:0]                  draining_o,
+    output logic        [ NumClients-1:0][   QuarterW-1:0] cost_o,
+    // measurement ticks
+    input  tick_cfg_t   [ NumClients-1:0]                  tick_cfg_i,
+    input  logic                                           tick_valid_i,
+    input  tick_latch_t                                    tick_i,
+    output logic        [ NumClients-1:0]                  tick_batch_valid_o,
+    output tick_batch_t [ NumClients-1:0]                  tick_batch_o,
+    output logic        [ NumClients-1:0][NumChannels-1:0] tick_batch_mask_o,
+    input  logic        [ NumClients-1:0]                  tick_batch_done_i,
+    input  logic                                           tick_rd_en_i,
+    input  chan_t                                          tick_rd_chan_i,
+    output tick_entry_t                                    tick_rd_data_o
 );
 
   // Context access
@@ -69,6 +80,19 @@ module sx_sched
   chan_t issue_chan;
   logic unused_part;
 
+  // Tick evaluation
+  logic commit;
+  block_t round_block;
+  logic load;
+  logic load_decim;
+  logic load_short;
+  block_t load_next_block;
+  logic tick_eval;
+  logic tick_busy;
+  logic tick_done;
+  logic tick;
+  logic [TickOffsetW-1:0] tick_offset;
+
   // Code partition belongs to the engine
   assign unused_part = ^part_i.code_split;
 
@@ -101,35 +125,78 @@ module sx_sched
   );
 
   sx_sched_round u_round (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .chan_split_i  (part_i.chan_split),
-      .post_valid_i  (post_valid_i),
-      .post_i        (post_i),
-      .enabled_i     (enabled),
-      .decim_i       (decim),
-      .phase_i       (phase),
-      .gen_i         (gen),
-      .first_set_i   (first_set),
-      .first_chan_i  (first_chan),
-      .short_armed_i (short_armed),
-      .short_chan_i  (short_chan),
-      .in_engine_o   (in_engine),
-      .round_start_o (round_start),
-      .round_phase_o (round_phase),
-      .short_issue_o (short_issue),
-      .issue_chan_o  (issue_chan),
-      .ctx_read_o    (ctx_read),
-      .ctx_chan_o    (ctx_read_chan),
-      .ctx_fire_i    (ctx_fire),
-      .cfg_i         (ctx_cfg),
-      .ctl_i         (ctx_ctl),
-      .nco_i         (ctx_nco),
-      .nco_wr_valid_i(nco_wr_valid_i),
-      .nco_wr_chan_i (nco_wr_chan_i),
-      .visit_valid_o (visit_valid_o),
-      .visit_ready_i (visit_ready_i),
-      .visit_o       (visit_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .chan_split_i     (part_i.chan_split),
+      .post_valid_i     (post_valid_i),
+      .post_i           (post_i),
+      .enabled_i        (enabled),
+      .decim_i          (decim),
+      .phase_i          (phase),
+      .gen_i            (gen),
+      .first_set_i      (first_set),
+      .first_chan_i     (first_chan),
+      .short_armed_i    (short_armed),
+      .short_chan_i     (short_chan),
+      .in_engine_o      (in_engine),
+      .round_start_o    (round_start),
+      .round_phase_o    (round_phase),
+      .short_issue_o    (short_issue),
+      .issue_chan_o     (issue_chan),
+      .ctx_read_o       (ctx_read),
+      .ctx_chan_o       (ctx_read_chan),
+      .ctx_fire_i       (ctx_fire),
+      .cfg_i            (ctx_cfg),
+      .ctl_i            (ctx_ctl),
+      .nco_i            (ctx_nco),
+      .nco_wr_valid_i   (nco_wr_valid_i),
+      .nco_wr_chan_i    (nco_wr_chan_i),
+      .visit_valid_o    (visit_valid_o),
+      .visit_ready_i    (visit_ready_i),
+      .visit_o          (visit_o),
+      .commit_o         (commit),
+      .round_block_o    (round_block),
+      .load_o           (load),
+      .load_decim_o     (load_decim),
+      .load_short_o     (load_short),
+      .load_next_block_o(load_next_block),
+      .tick_eval_i      (tick_eval),
+      .tick_busy_i      (tick_busy),
+      .tick_done_i      (tick_done),
+      .tick_i           (tick),
+      .tick_offset_i    (tick_offset)
+  );
+
+  sx_sched_tick u_tick (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .chan_split_i      (part_i.chan_split),
+      .post_valid_i      (post_valid_i),
+      .post_i            (post_i),
+      .enabled_i         (enabled),
+      .gen_i             (gen),
+      .commit_i          (commit),
+      .commit_chan_i     (issue_chan),
+      .commit_block_i    (round_block),
+      .load_i            (load),
+      .load_decim_i      (load_decim),
+      .load_short_i      (load_short),
+      .load_next_block_i (load_next_block),
+      .eval_o            (tick_eval),
+      .busy_o            (tick_busy),
+      .done_o            (tick_done),
+      .tick_o            (tick),
+      .tick_offset_o     (tick_offset),
+      .tick_valid_i      (tick_valid_i),
+      .tick_i            (tick_i),
+      .tick_cfg_i        (tick_cfg_i),
+      .tick_batch_valid_o(tick_batch_valid_o),
+      .tick_batch_o      (tick_batch_o),
+      .tick_batch_mask_o (tick_batch_mask_o),
+      .tick_batch_done_i (tick_batch_done_i),
+      .tick_rd_en_i      (tick_rd_en_i),
+      .tick_rd_chan_i    (tick_rd_chan_i),
+      .tick_rd_data_o    (tick_rd_data_o)
   );
 
   sx_sched_cmd u_cmd (

@@ -33,6 +33,17 @@ package sx_sched_pkg;
     ExecWrite   = 3'd6
   } exec_state_e;
 
+  // Measurement tick of one client
+  typedef enum logic [1:0] {
+    TickIdle  = 2'd0,
+    TickSeek  = 2'd1,
+    TickWait  = 2'd2,
+    TickBatch = 2'd3
+  } tick_state_e;
+
+  localparam int unsigned TickTagW = 3;
+  localparam int unsigned TickOffsetW = 10;
+
   // Registers with storage, and the word that holds each
   function automatic logic reg_stored(chan_reg_e word);
     case (word)

@@ -44,7 +44,19 @@ module sx_sched_round
     // visits
     output logic                                 visit_valid_o,
     input  logic                                 visit_ready_i,
-    output visit_t                               visit_o
+    output visit_t                               visit_o,
+    // tick evaluation
+    output logic                                 commit_o,
+    output block_t                               round_block_o,
+    output logic                                 load_o,
+    output logic                                 load_decim_o,
+    output logic                                 load_short_o,
+    output block_t                               load_next_block_o,
+    input  logic                                 tick_eval_i,
+    input  logic                                 tick_busy_i,
+    input  logic                                 tick_done_i,
+    input  logic                                 tick_i,
+    input  logic   [TickOffsetW-1:0]             tick_offset_i
 );
 
   localparam int unsigned PostDepth = 4;
@@ -154,7 +166,7 @@ module sx_sched_round
 
   // Commit
   assign commit = cand_valid_q && live[cand_q] && !in_engine_q[cand_q] && settle_q == '0 &&
-      !read_q && !load_q && !visit_valid_q;
+      !read_q && !load_q && !visit_valid_q && !tick_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,9 +244,13 @@ module sx_sched_round
       end
 
       if (load_q) begin
+        visit_cfg_q <= cfg_i;
+        visit_ctl_q <= ctl_i;
+      end
+
+      // A tick candidate waits a few cycles for its tick evaluation
+      if ((load_q && !tick_eval_i) || tick_done_i) begin
         visit_valid_q <= 1'b1;
-        visit_cfg_q   <= cfg_i;
-        visit_ctl_q   <= ctl_i;
       end else if (visit_ready_i) begin
         visit_valid_q <= 1'b0;
       end
@@ -252,19 +268,27 @@ module sx_sched_round
     visit_o.block       = read_block_q;
     visit_o.init        = read_init_q;
     visit_o.short_group = read_short_q;
-    visit_o.tick        = 1'b0;
-    visit_o.tick_offset = '0;
+    visit_o.tick        = tick_i;
+    visit_o.tick_offset = tick_offset_i;
     visit_o.cfg         = visit_cfg_q;
     visit_o.ctl         = visit_ctl_q;
     visit_o.nco         = nco_i;
   end
 
-  assign visit_valid_o = visit_valid_q;
-  assign in_engine_o   = in_engine_q;
-  assign round_start_o = round_start;
-  assign round_phase_o = head.block[PhaseW-1:0];
-  assign short_issue_o = short_issue;
-  assign issue_chan_o  = cand_q;
+  assign visit_valid_o     = visit_valid_q;
+  assign in_engine_o       = in_engine_q;
+  assign round_start_o     = round_start;
+  assign round_phase_o     = head.block[PhaseW-1:0];
+  assign short_issue_o     = short_issue;
+  assign issue_chan_o      = cand_q;
+
+  // Tick evaluation taps
+  assign commit_o          = commit;
+  assign round_block_o     = round_block_q;
+  assign load_o            = load_q;
+  assign load_decim_o      = cfg_i.decim;
+  assign load_short_o      = read_short_q;
+  assign load_next_block_o = read_init_q ? cfg_i.start_block : nco_i.next_block;
 
   // Invariants
 `ifdef SX_ASSERTIONS_ON
@@ -314,5 +338,6 @@ module sx_sched_round
              first_set_i |-> !in_engine_q[first_chan_i] && !enabled_i[first_chan_i])
   `SX_ASSERT_KNOWN(VisitValidKnown, visit_valid_o)
   `SX_ASSERT_KNOWN(ReadKnown, ctx_read_o)
+  `SX_ASSERT(TickDoneAfterLoad, tick_done_i |-> !load_q && !visit_valid_q)
 
 endmodule

@@ -194,27 +194,52 @@ module sx_top
       .snap_cut_o   (snap_cut)
   );
 
+  // Measurement ticks between the scheduler and the ports
+  tick_cfg_t   [NumClients-1:0]                  tick_cfg;
+  logic        [NumClients-1:0]                  tick_batch_valid;
+  tick_batch_t [NumClients-1:0]                  tick_batch;
+  logic        [NumClients-1:0][NumChannels-1:0] tick_batch_mask;
+  logic        [NumClients-1:0]                  tick_batch_done;
+  logic                                          tick_rd_en;
+  chan_t                                         tick_rd_chan;
+  tick_entry_t                                   tick_rd_data;
+
+  assign tick_cfg        = '0;
+  assign tick_batch_done = '0;
+  assign tick_rd_en      = 1'b0;
+  assign tick_rd_chan    = '0;
+
   // Scheduler and contexts
   sx_sched u_sched (
-      .clk_i         (clk_i),
-      .rst_ni        (core_rst_n),
-      .part_i        (part),
-      .post_valid_i  (post_valid),
-      .post_i        (post),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_ready_o   (cmd_ready),
-      .cmd_i         (cmd),
-      .rsp_valid_o   (rsp_valid),
-      .rsp_o         (rsp),
-      .visit_valid_o (visit_valid),
-      .visit_ready_i (visit_ready),
-      .visit_o       (visit),
-      .nco_wr_valid_i(nco_wr_valid),
-      .nco_wr_chan_i (nco_wr_chan),
-      .nco_wr_data_i (nco_wr_data),
-      .enabled_o     (enabled),
-      .draining_o    (draining),
-      .cost_o        (cost)
+      .clk_i             (clk_i),
+      .rst_ni            (core_rst_n),
+      .part_i            (part),
+      .post_valid_i      (post_valid),
+      .post_i            (post),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_o             (rsp),
+      .visit_valid_o     (visit_valid),
+      .visit_ready_i     (visit_ready),
+      .visit_o           (visit),
+      .nco_wr_valid_i    (nco_wr_valid),
+      .nco_wr_chan_i     (nco_wr_chan),
+      .nco_wr_data_i     (nco_wr_data),
+      .enabled_o         (enabled),
+      .draining_o        (draining),
+      .cost_o            (cost),
+      .tick_cfg_i        (tick_cfg),
+      .tick_valid_i      (tick_valid),
+      .tick_i            (tick_latch),
+      .tick_batch_valid_o(tick_batch_valid),
+      .tick_batch_o      (tick_batch),
+      .tick_batch_mask_o (tick_batch_mask),
+      .tick_batch_done_i (tick_batch_done),
+      .tick_rd_en_i      (tick_rd_en),
+      .tick_rd_chan_i    (tick_rd_chan),
+      .tick_rd_data_o    (tick_rd_data)
   );
 
 

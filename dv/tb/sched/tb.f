@@ -1,3 +1,4 @@
++incdir+dv/tb/sched
 rtl/common/sx_pkg.sv
 -f rtl/common/common.f
 -f rtl/sched/sched.f

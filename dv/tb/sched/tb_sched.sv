@@ -99,27 +99,47 @@ module tb_sched;
   logic [NumChannels-1:0] enabled;
   logic [NumChannels-1:0] draining;
   logic [NumClients-1:0][QuarterW-1:0] cost;
+  tick_cfg_t [NumClients-1:0] tick_cfg;
+  logic tick_valid;
+  tick_latch_t tick_latch;
+  logic [NumClients-1:0] tick_batch_valid;
+  tick_batch_t [NumClients-1:0] tick_batch;
+  logic [NumClients-1:0][NumChannels-1:0] tick_batch_mask;
+  logic [NumClients-1:0] tick_batch_done;
+  logic tick_rd_en;
+  chan_t tick_rd_chan;
+  tick_entry_t tick_rd_data;
 
   sx_sched u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .part_i        (part),
-      .post_valid_i  (post_valid),
-      .post_i        (post),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_ready_o   (cmd_ready),
-      .cmd_i         (cmd),
-      .rsp_valid_o   (rsp_valid),
-      .rsp_o         (rsp),
-      .visit_valid_o (visit_valid),
-      .visit_ready_i (visit_ready),
-      .visit_o       (visit),
-      .nco_wr_valid_i(nco_wr_valid),
-      .nco_wr_chan_i (nco_wr_chan),
-      .nco_wr_data_i (nco_wr_data),
-      .enabled_o     (enabled),
-      .draining_o    (draining),
-      .cost_o        (cost)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .part_i            (part),
+      .post_valid_i      (post_valid),
+      .post_i            (post),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_o             (rsp),
+      .visit_valid_o     (visit_valid),
+      .visit_ready_i     (visit_ready),
+      .visit_o           (visit),
+      .nco_wr_valid_i    (nco_wr_valid),
+      .nco_wr_chan_i     (nco_wr_chan),
+      .nco_wr_data_i     (nco_wr_data),
+      .enabled_o         (enabled),
+      .draining_o        (draining),
+      .cost_o            (cost),
+      .tick_cfg_i        (tick_cfg),
+      .tick_valid_i      (tick_valid),
+      .tick_i            (tick_latch),
+      .tick_batch_valid_o(tick_batch_valid),
+      .tick_batch_o      (tick_batch),
+      .tick_batch_mask_o (tick_batch_mask),
+      .tick_batch_done_i (tick_batch_done),
+      .tick_rd_en_i      (tick_rd_en),
+      .tick_rd_chan_i    (tick_rd_chan),
+      .tick_rd_data_o    (tick_rd_data)
   );
 
   // Model
@@ -170,6 +190,8 @@ module tb_sched;
 
   // Pacing measurement
   longint pace_accepts[longint][$];
+
+  `include "tb_sched_tick.svh"
 
   function automatic void fail(string message);
     $display("ERROR: cycle %0d: %s", cycle, message);
@@ -622,6 +644,7 @@ module tb_sched;
         if (expected == AdmitAccepted) begin
           ch[c].disabled();
           disable_time[c] = t;
+          en_hist[c].push_back('{t, 1'b0});
           count("disable");
           // A disable of the channel being moved ends the move, and the
           // scheduler plans again at once. The counts come out the same
@@ -689,6 +712,7 @@ module tb_sched;
         if (expected == AdmitAccepted) begin
           ch[c].enabled(adm.gen[c]);
           enable_time[c] = t;
+          en_hist[c].push_back('{t, 1'b1});
           set_pending(c, 0, t);
           set_pending(c, 1, t);
           if (adm.decim[c]) count("enable_decimated");
@@ -779,7 +803,8 @@ module tb_sched;
     end else begin
       check(!v.short_group, $sformatf("chan %0d: short visit of a full-rate channel", c));
     end
-    check(!v.tick && v.tick_offset == '0, "tick on a visit");
+    check(tick_ever[v.client] || (!v.tick && v.tick_offset == '0), $sformatf(
+          "chan %0d: tick on a visit while the client's tick was never enabled", c));
 
     // Context: the one in effect a few cycles before the visit showed
     base = 0;
@@ -1151,7 +1176,13 @@ module tb_sched;
       post_valid <= 1'b0;
       visit_ready <= 1'b0;
       nco_wr_valid <= 1'b0;
+      tick_valid <= 1'b0;
+      tick_batch_done <= '0;
+      tick_rd_en <= 1'b0;
     end else begin
+      tick_monitor();
+      tick_drive();
+
       // Command lanes
       for (int l = 0; l < 3; l++) begin
         if (cmd_valid[l] && cmd_ready[l]) begin
@@ -1218,6 +1249,7 @@ module tb_sched;
         end
         vis_time[c].push_back(cycle);
         wb_time[c].push_back(Never);
+        tick_seen[c].push_back('{cycle, visit});
         if (vis_time[c].size() > 4) begin
           void'(vis_time[c].pop_front());
           void'(wb_time[c].pop_front());
@@ -1232,6 +1264,7 @@ module tb_sched;
         visit_shown = 1'b0;
         last_accept = cycle;
         wb_chan.push_back(visit.chan);
+        wb_visit.push_back(visit);
         wb_due.push_back(cycle + (pace_mode ? PaceWriteback : $urandom_range(wb_delay_max, 1)));
         if (pace_mode) pace_accepts[longint'(visit.block)].push_back(cycle);
       end
@@ -1244,10 +1277,19 @@ module tb_sched;
       end
       nco_wr_valid <= 1'b0;
       if (wb_chan.size() > 0 && wb_due[0] <= cycle + 1 && cycle + 1 - last_wb_cycle >= 2) begin
+        visit_t done_visit;
+        nco_t   done_nco;
         nco_wr_valid <= 1'b1;
-        nco_wr_chan  <= wb_chan.pop_front();
-        nco_wr_data  <= random_nco();
+        done_visit = wb_visit.pop_front();
+        done_nco = random_nco();
+        done_nco.next_block = engine_next_block(done_visit);
+        nco_wr_chan <= wb_chan.pop_front();
+        nco_wr_data <= done_nco;
         void'(wb_due.pop_front());
+        if (done_visit.tick) begin
+          latch_queue.push_back(done_visit);
+          latch_due.push_back(cycle + 3);
+        end
         last_wb_cycle = cycle + 1;
       end
 
@@ -1306,7 +1348,9 @@ module tb_sched;
     posting = 1'b0;
     repeat ($urandom_range(4, 2)) @(posedge clk);
     part = new_part;
+    tick_cfg = '0;
     model_reset(new_part);
+    tick_reset();
     last_checked = -1;
     // A command waits on every lane, so each is offered in the first cycle
     for (int l = 0; l < 3; l++) begin
@@ -1649,9 +1693,20 @@ module tb_sched;
         lock_now();
       end
     join_none
+    if (episode % 2 == 1) begin
+      tick_config(0, 1'b1, next_block + $urandom_range(20), 4 * $urandom_range(63),
+                  tick_period_random());
+      tick_config(1, 1'b1, next_block - $urandom_range(20), 4 * $urandom_range(63),
+                  tick_period_random());
+    end
     repeat (episode_cycles) @(posedge clk);
     disable fork;
     if (!part.locked) lock_now();
+    if (episode % 2 == 1 && episode % 3 != 2) begin
+      tick_config(0, 1'b0, 0, 0, 0);
+      tick_config(1, 1'b0, 0, 0, 0);
+      repeat (TickJudgeDelay + 2 * port_delay_max + 200) @(posedge clk);
+    end
     if (episode % 3 == 2) begin
       // Ends in a reset under traffic
       repeat ($urandom_range(500)) @(posedge clk);
@@ -1676,12 +1731,20 @@ module tb_sched;
     nco_wr_valid = 1'b0;
     nco_wr_chan = '0;
     nco_wr_data = '0;
+    tick_cfg = '0;
+    tick_valid = 1'b0;
+    tick_latch = '0;
+    tick_batch_done = '0;
+    tick_rd_en = 1'b0;
+    tick_rd_chan = '0;
     model_reset('0);
     #1 rst_n = 1'b0;
 
     pacing_run();
     churn_run();
     mode_switch_run();
+    tick_run(0);
+    tick_run(1);
     for (int episode = 0; episode < num_episodes; episode++) begin
       random_run(episode);
     end
@@ -1733,7 +1796,21 @@ module tb_sched;
         "rebalance_move",
         "enable_busy_rebalance",
         "first_cycle_access",
-        "reset_in_traffic"
+        "reset_in_traffic",
+        "tick_enable",
+        "tick_batch",
+        "tick_visit",
+        "tick_visit_late",
+        "tick_visit_decimated",
+        "tick_visit_short",
+        "tick_visit_invalid",
+        "tick_start_past",
+        "tick_skipped",
+        "tick_restart",
+        "tick_empty_batch",
+        "tick_enabled_out",
+        "tick_disabled_out",
+        "tick_store_read"
     };
     missing = 0;
     foreach (counts[name]) $display("  %-24s %0d", name, counts[name]);

@@ -103,7 +103,9 @@ marked *not yet written* belongs to a feature that is not built yet.
      - serious
      - Wait mask frozen at tick issue, records exactly for the mask, disable
        removes the channel, span visits latch as invalid.
-     - Tick tests: not yet written (tick issue not built).
+     - ``sched_unit`` (enables, disables and hand-overs around ticks of
+       both clients: mask, one tick visit per channel with its offset,
+       store entries with the invalid flag). No top-level tick test yet.
    * - 11
      - A core reset in mid-burst leaves the interconnect waiting for the rest
        of the burst.

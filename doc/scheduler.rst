@@ -69,9 +69,9 @@ Rounds and visits
 The round of block ``b`` walks the mask ``enabled and (full rate or phase ==
 b mod 4)`` with a priority encoder and issues one visit per set bit. A visit
 carries the channel, client, generation, block ``b``, the first-visit and
-short flags, the two pending bits, an optional tick, and the channel's
-configuration, control words and NCO state, read when the visit is issued. The engine takes a visit every 36
-cycles.
+short flags, the two pending bits, an optional tick (see below), and the
+channel's configuration, control words and NCO state, read when the visit is
+issued. The engine takes a visit every 36 cycles.
 
 A channel's visit is not issued while its previous visit is still in the
 engine (between issue and writeback). This only stalls when one channel is
@@ -258,10 +258,152 @@ configuration write, for example), a word without storage or an unknown
 operation is refused. The ports never send these, but the scheduler does not
 rely on it.
 
+Measurement ticks
+-----------------
+
+Each client has its own tick sequence. Tick ``k`` (counted from 0 at every
+rising TICK_CTRL enable) falls on sample index ``T_k = start + k * period``,
+where the start and the period are multiples of four and come from the
+client's tick registers (see :doc:`interface`). The tick logic sits in
+``sx_sched_tick``. It issues one tick at a time per client, marks the visits
+that must latch it, collects the engine's latches in the tick store, and
+hands each finished tick to the port as a batch.
+
+Issue and skip
+~~~~~~~~~~~~~~
+
+A tick is issued while its block ``T_k >> 8`` still lies at or after the
+block that follows the ingest's last post. No round of that block has
+started then, so no visit of the client has passed ``T_k``. The check reads
+the posts as registered in the previous cycle, so a tick can still be issued
+in the cycle in which its own block is posted, and the round of that block
+starts later.
+
+When the tick under consideration has its block posted already (a start in
+the past, or the previous batch still being written when the tick came up),
+it is skipped: ``k`` advances by one and ``T`` by one period, one step per
+cycle, until a tick lies ahead. We keep ``T + period`` in a register beside
+``T``, so each step is a single 40-bit add. The start is expected within
+2^31 blocks (about 3.7 hours) of the time base, because blocks are compared
+modulo 2^32. The next tick is never issued before the port has returned
+``tick_batch_done_i`` for the previous batch of that client.
+
+Wait mask
+~~~~~~~~~
+
+At issue the client's enabled channels are copied into its wait mask (128
+flops per client). A channel enabled later, by the host or by a search
+hand-over, is not in the mask and gets no tick visit. A disable clears the
+channel's mask bit at once, whether or not it has latched, so it gets no
+record and never holds up the batch.
+
+Tick visits
+~~~~~~~~~~~
+
+A visit carries the tick when its channel is in the mask, has not carried
+this tick yet, and its round block ``b`` is at or after the tick block.
+Because rounds run in block order and the channel was enabled before the
+issue, this is the first visit of the channel that reaches ``T_k``. Its
+offset is counted from the first raw sample that the engine processes:
+
+=======================  ==================================================
+visit                    first block ``f``
+=======================  ==================================================
+full rate                ``b``
+decimated group          ``b - 3``
+short visit of a move    the channel's next block, when that lies one to
+                         three blocks into the group (the engine's rule)
+=======================  ==================================================
+
+When ``T_k`` lies in blocks ``f .. b``, the visit gets ``tick = 1`` and
+``tick_offset = T_k - 256 f``, at most 255 for a full-rate visit and at most
+1,020 for a group. When the channel's samples passed ``T_k`` before ``f``
+(the tick fell in a span the channel skipped, or the channel's start block
+lies after the tick), the visit carries the tick at offset 0 and the
+latch is stored with its invalid flag set. The engine also sets the flag for
+a span visit, a no-op visit and a void visit. So every channel of the mask
+latches exactly once, at the latest at its first visit past the tick.
+
+The next block of a channel is only known once its NCO state has been read.
+So a tick candidate spends three extra cycles between its context read and
+the visit output, one to register the next block, one for the two
+subtractions against the round block and the tick block, and one to form the
+offset. Other visits go out as before. This costs at most one delay per
+masked channel and tick, and it keeps the visit issue path as it was.
+
+Latch and store
+~~~~~~~~~~~~~~~
+
+The engine returns ``tick_valid_i`` with ``tick_latch_t`` two cycles after
+the writeback of a tick visit. The scheduler writes the channel's
+``tick_entry_t`` into the tick store and sets its latched bit in the same
+cycle. The entry takes the generation from the scheduler and ORs the
+scheduler's late flag into the engine's invalid flag. A latch of a channel
+that has left the mask, or one from a tick that was abandoned, is dropped.
+The store is 128 entries of 175 bits in ``sx_ram_1r1w``, which maps to
+three 128 x 64 register files side by side. Its read port belongs to the
+port, and data comes one cycle after ``tick_rd_en_i``. A store write only
+goes to a masked channel that has not latched, and the port reads only
+channels of a finished batch, so a read and a write never meet on one entry.
+
+Batch
+~~~~~
+
+The all-latched test is a registered reduction of mask and latched bits. Once
+every channel of the mask has latched and the tick block has been posted,
+``tick_batch_valid_o[c]`` rises with ``tick_batch_o[c]`` (``T_k`` and ``k``)
+and ``tick_batch_mask_o[c]`` (absolute channel numbers). All three hold until
+``tick_batch_done_i[c]``. An empty mask still gives a batch. It waits for the
+post of the tick block like any other, so a client without channels sees its
+batches at tick time.
+
+=====================  ===  ============================================
+signal                 dir  meaning
+=====================  ===  ============================================
+``tick_cfg_i[c]``      in   enable, start and period of client ``c``
+``tick_valid_i``       in   engine latch strobe, with ``tick_i``
+``tick_batch_valid_o`` out  batch of client ``c`` finished, held to done
+``tick_batch_o``       out  ``T_k`` and ``k``
+``tick_batch_mask_o``  out  channels with a record, absolute numbers
+``tick_batch_done_i``  in   one-cycle pulse after the last record
+``tick_rd_en_i``       in   store read of ``tick_rd_chan_i``
+``tick_rd_data_o``     out  ``tick_entry_t``, one cycle after the read
+=====================  ===  ============================================
+
+Clearing the enable stops the sequence. A tick still waiting for latches is
+abandoned, and a batch already raised stays until done. A rising enable
+starts again at ``k = 0``, after the done of a batch that is still held.
+
+Example
+~~~~~~~
+
+Client 0 sets the start to 2,560,020 (block 10,000, sample 20) and the
+period to 40,920, and enables the tick when the last posted block is 10,050.
+Tick 0 is skipped, because block 10,000 has been posted, and tick 1 at
+2,600,940 (block 10,159, sample 236) is issued in the next cycle. The client
+has channel 3 at full rate, channel 5 decimated in phase 3 and channel 6
+decimated in phase 1.
+
+=======  ============  =============  ====================================
+channel  tick visit    first sample   offset
+=======  ============  =============  ====================================
+3        round 10,159  2,600,704      236
+5        round 10,159  2,599,936      1,004 (group 10,156 to 10,159)
+6        round 10,161  2,600,448      492 (group 10,158 to 10,161)
+=======  ============  =============  ====================================
+
+A channel just moved from phase 2 to phase 3 would end its last group at
+block 10,158, and its short visit in round 10,159 would cover block 10,159
+alone, with offset 236. A channel enabled after the issue, such as a
+hand-over in round 10,100, is not in the mask. A channel disabled in round
+10,120 leaves the mask. The batch rises once channel 6 has latched after
+round 10,161, carrying 2,600,940 and ``k = 1``.
+
 Reset
 -----
 
-The core reset clears every mask, count, lane and queue. The scheduler then
+The core reset clears every mask, count, lane and queue, and every tick
+sequence goes back to idle. The scheduler then
 writes zero to every channel's context, one channel per cycle, which takes
 128 cycles. Commands are accepted into their holding registers from the
 second cycle after reset and executed once the contexts are clear. So every

@@ -31,7 +31,8 @@ bench             scope
                   visits, windows)
 ``sched``         ``sx_sched``; the bench plays the engine and checks admission,
                   rounds, pending bits, loop-mode drops, generations, moves
-                  with their short visits and read-modify-writes
+                  with their short visits, read-modify-writes, and the tick
+                  issue, skip, wait mask, tick visits, store and batches
 ``loop``          ``sx_loop`` around a simulated carrier and code; the bench plays
                   the discriminator, the divider, the command lane and the port,
                   and checks every command and record against a double-precision

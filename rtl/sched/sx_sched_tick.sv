@@ -57,6 +57,8 @@ module sx_sched_tick
   logic [NumClients-1:0] restart_q;
   sample_index_t [NumClients-1:0] index_q;
   sample_index_t [NumClients-1:0] index_next_q;
+  logic [NumClients-1:0][31:0] period_q;
+  logic [NumClients-1:0] primed_q;
   logic [NumClients-1:0][31:0] number_q;
   tag_t [NumClients-1:0] tag_q;
   logic [NumClients-1:0] settle_q;
@@ -129,7 +131,7 @@ module sx_sched_tick
     assign distance = index_q[k][SampleCountW-1-:BlockW] - next_post_q;
     assign ahead[k] = !distance[BlockW-1];
     assign waiting[k] = state_q[k] == TickWait;
-    assign issue[k] = state_q[k] == TickSeek && ahead[k];
+    assign issue[k] = state_q[k] == TickSeek && primed_q[k] && ahead[k];
 
     assign tick_batch_valid_o[k] = state_q[k] == TickBatch;
     assign tick_batch_o[k].index = index_q[k];
@@ -149,7 +151,7 @@ module sx_sched_tick
         TickSeek: begin
           if (!tick_cfg_i[k].enable) begin
             state_d[k] = TickIdle;
-          end else if (ahead[k]) begin
+          end else if (primed_q[k] && ahead[k]) begin
             state_d[k] = TickWait;
           end
         end
@@ -179,6 +181,8 @@ module sx_sched_tick
       restart_q     <= '0;
       index_q       <= '0;
       index_next_q  <= '0;
+      period_q      <= '0;
+      primed_q      <= '0;
       number_q      <= '0;
       tag_q         <= '0;
       settle_q      <= '0;
@@ -190,24 +194,31 @@ module sx_sched_tick
         enable_q[k]      <= tick_cfg_i[k].enable;
         settle_q[k]      <= waiting[k];
         all_latched_q[k] <= (mask_q[k] & ~latched_q) == '0;
+        period_q[k]      <= tick_cfg_i[k].period;
 
         // A rising enable restarts at k = 0, even behind a batch
         if (tick_cfg_i[k].enable && !enable_q[k]) begin
           restart_q[k] <= 1'b1;
         end
 
+        // The first Seek cycle only forms T + period, from registered
+        // configuration, so no add follows the port's inputs
         if (state_q[k] == TickIdle ||
             (state_q[k] == TickBatch && tick_batch_done_i[k] && restart_q[k])) begin
           index_q[k]      <= tick_cfg_i[k].start;
-          index_next_q[k] <= tick_cfg_i[k].start + SampleCountW'(tick_cfg_i[k].period);
+          index_next_q[k] <= tick_cfg_i[k].start;
           number_q[k]     <= '0;
+          primed_q[k]     <= 1'b0;
           if (state_d[k] == TickSeek) begin
             restart_q[k] <= 1'b0;
           end
+        end else if (state_q[k] == TickSeek && !primed_q[k]) begin
+          index_next_q[k] <= index_next_q[k] + SampleCountW'(period_q[k]);
+          primed_q[k]     <= 1'b1;
         end else if ((state_q[k] == TickSeek && !ahead[k]) ||
                      (state_q[k] == TickBatch && tick_batch_done_i[k])) begin
           index_q[k]      <= index_next_q[k];
-          index_next_q[k] <= index_next_q[k] + SampleCountW'(tick_cfg_i[k].period);
+          index_next_q[k] <= index_next_q[k] + SampleCountW'(period_q[k]);
           number_q[k]     <= number_q[k] + 1'b1;
         end
 

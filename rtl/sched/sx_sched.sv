@@ -1,5 +1,6 @@
-// Scheduler and budget: channel contexts, rounds of visits to the engine, and
-// the command port that owns enables, admission and every context write.
+// Scheduler and budget: channel contexts, rounds of visits to the engine, the
+// command port that owns enables, admission and every context write, and the
+// measurement ticks with their latch store.
 
 `include "sx_assert.svh"
 

@@ -1806,6 +1806,7 @@ module tb_sched;
         "tick_visit_invalid",
         "tick_start_past",
         "tick_skipped",
+        "tick_long_skip",
         "tick_restart",
         "tick_empty_batch",
         "tick_enabled_out",

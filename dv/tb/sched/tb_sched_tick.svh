@@ -206,6 +206,7 @@ function automatic void judge_batch(batch_rec_t r);
   check(!posted_by(tick_block, tick_from[k] + skips - 2), $sformatf(
         "client %0d: tick %0d issued after its block was posted", k, number));
   if (skips > 0) count(batches_done[k] == 0 ? "tick_start_past" : "tick_skipped");
+  if (skips > 1000) count("tick_long_skip");
   issue_lo = tick_from[k] + skips;
   issue_hi = issue_lo + 4;
 
@@ -379,6 +380,11 @@ task automatic tick_monitor();
     end
   end
 
+  if (visit_valid && visit.tick) begin
+    check(!batch_open[visit.client], $sformatf(
+          "chan %0d: tick visit while the client's previous batch is not done", visit.chan));
+  end
+
   // Latches reach the scheduler
   if (tick_valid) begin
     tick_latched[tick_latch.chan]   = '{cycle, tick_latch, '0};
@@ -497,7 +503,7 @@ task automatic tick_run(int variant);
   wb_delay_max = 40;
   @(posedge clk);
   lock_now();
-  next_block = 20000 + $urandom_range(1000);
+  next_block = 200000 + $urandom_range(1000);
   for (int c = 0; c < 24; c++) begin
     int channel;
     channel = c < 14 ? c : 50 + c;
@@ -536,6 +542,13 @@ task automatic tick_run(int variant);
   repeat (3) @(posedge clk);
   tick_config(1, 1'b1, next_block + 3, 4 * $urandom_range(63), tick_period_random());
   repeat (30000) @(posedge clk);
+
+  // A start far in the past takes thousands of skip steps, and every later
+  // tick goes on from where the sequence stands
+  tick_config(0, 1'b0, 0, 0, 0);
+  repeat (20) @(posedge clk);
+  tick_config(0, 1'b1, next_block - 160000, 8, 2048);
+  repeat (60000) @(posedge clk);
 
   // Client 1 without channels still gets its batches
   stimulus_on = 1'b0;

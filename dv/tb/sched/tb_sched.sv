@@ -1267,6 +1267,7 @@ module tb_sched;
         wb_visit.push_back(visit);
         wb_due.push_back(cycle + (pace_mode ? PaceWriteback : $urandom_range(wb_delay_max, 1)));
         if (pace_mode) pace_accepts[longint'(visit.block)].push_back(cycle);
+        if (pace_mode && visit.tick) count("pace_tick_visit");
       end
 
       // Engine
@@ -1446,11 +1447,17 @@ module tb_sched;
     check(adm.cost[0] == 186 && adm.cost[1] == 190, $sformatf(
           "pacing load %0d + %0d", adm.cost[0], adm.cost[1]));
 
+    // Ticks of both clients fall inside the paced rounds, so every channel
+    // makes one tick visit among them
     next_block = 1000;
+    tick_config(0, 1'b1, 1001, 100, 2048);
+    tick_config(1, 1'b1, 1002, 200, 2048);
     last_post_cycle = cycle;
     posting = 1'b1;
     repeat (PaceRounds * PacePost) @(posedge clk);
     posting = 1'b0;
+    tick_config(0, 1'b0, 0, 0, 0);
+    tick_config(1, 1'b0, 0, 0, 0);
 
     // Two blocks at once, as when the engine catches up
     repeat (PacePost) @(posedge clk);
@@ -1792,6 +1799,7 @@ module tb_sched;
         "round_checked",
         "pace_round",
         "pace_round_95",
+        "pace_tick_visit",
         "churn_round",
         "rebalance_move",
         "enable_busy_rebalance",

@@ -325,11 +325,12 @@ a span visit, a no-op visit and a void visit. So every channel of the mask
 latches exactly once, at the latest at its first visit past the tick.
 
 The next block of a channel is only known once its NCO state has been read.
-So a tick candidate spends three extra cycles between its context read and
-the visit output, one to register the next block, one for the two
-subtractions against the round block and the tick block, and one to form the
-offset. Other visits go out as before. This costs at most one delay per
-masked channel and tick, and it keeps the visit issue path as it was.
+So a tick candidate registers the next block with its context and spends two
+extra cycles before the visit output, one for the two subtractions against
+the round block and the tick block, and one to form the offset. Other visits
+go out as before. The delay falls once per masked channel and tick, well
+inside the 36 cycles of the engine's previous visit, and it keeps the visit
+issue path as it was.
 
 Latch and store
 ~~~~~~~~~~~~~~~
@@ -357,18 +358,18 @@ and ``tick_batch_mask_o[c]`` (absolute channel numbers). All three hold until
 post of the tick block like any other, so a client without channels sees its
 batches at tick time.
 
-=====================  ===  ============================================
-signal                 dir  meaning
-=====================  ===  ============================================
-``tick_cfg_i[c]``      in   enable, start and period of client ``c``
-``tick_valid_i``       in   engine latch strobe, with ``tick_i``
-``tick_batch_valid_o`` out  batch of client ``c`` finished, held to done
-``tick_batch_o``       out  ``T_k`` and ``k``
-``tick_batch_mask_o``  out  channels with a record, absolute numbers
-``tick_batch_done_i``  in   one-cycle pulse after the last record
-``tick_rd_en_i``       in   store read of ``tick_rd_chan_i``
-``tick_rd_data_o``     out  ``tick_entry_t``, one cycle after the read
-=====================  ===  ============================================
+======================  ===  ============================================
+signal                  dir  meaning
+======================  ===  ============================================
+``tick_cfg_i[c]``       in   enable, start and period of client ``c``
+``tick_valid_i``        in   engine latch strobe, with ``tick_i``
+``tick_batch_valid_o``  out  batch of client ``c`` finished, held to done
+``tick_batch_o``        out  ``T_k`` and ``k``
+``tick_batch_mask_o``   out  channels with a record, absolute numbers
+``tick_batch_done_i``   in   one-cycle pulse after the last record
+``tick_rd_en_i``        in   store read of ``tick_rd_chan_i``
+``tick_rd_data_o``      out  ``tick_entry_t``, one cycle after the read
+======================  ===  ============================================
 
 Clearing the enable stops the sequence. A tick still waiting for latches is
 abandoned, and a batch already raised stays until done. A rising enable

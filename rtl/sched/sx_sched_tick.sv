@@ -423,7 +423,13 @@ module sx_sched_tick
     `SX_ASSERT(BatchAfterLastLatch, tick_batch_valid_o[k] |-> (mask_q[k] & ~latched_q) == '0)
     `SX_ASSERT(MaskWithinOwner, (mask_q[k] & ~owned[k]) == '0)
     `SX_ASSERT(TickOnMultipleOfFour, waiting[k] |-> index_q[k][1:0] == '0)
+    `SX_COVER(TickSkipped, state_q[k] == TickSeek && primed_q[k] && !ahead[k])
+    `SX_COVER(EmptyBatch, tick_batch_valid_o[k] && mask_q[k] == '0)
+    `SX_COVER(DisableDuringWait, waiting[k] && (mask_q[k] & ~enabled_i) != '0)
   end
+
+  `SX_COVER(TickVisitLate, ev2_q && still_armed && !in_range)
+  `SX_COVER(TickVisitShort, ev2_q && still_armed && short_start)
 
   `SX_ASSERT(LatchedWereCarried, (latched_q & ~carried_q) == '0)
   `SX_ASSERT_KNOWN(BatchValidKnown, tick_batch_valid_o)

@@ -272,16 +272,19 @@ hands each finished tick to the port as a batch.
 Issue and skip
 ~~~~~~~~~~~~~~
 
-A tick is issued while its block ``T_k >> 8`` still lies at or after the
-block that follows the ingest's last post. No round of that block has
-started then, so no visit of the client has passed ``T_k``. The check reads
-the posts as registered in the previous cycle, so a tick can still be issued
-in the cycle in which its own block is posted, and the round of that block
-starts later.
+A tick is issued as late as is safe, when its block ``T_k >> 8`` is the
+next block the ingest will post. No round of that block has started then, so
+no visit of the client has passed ``T_k``, and every channel enabled up to
+that moment is in the mask. For example, with ``T_k = 1,024,100`` the tick
+block is 4,000, and the tick is issued in the cycle after block 3,999 is
+posted, about 3,584 core cycles before block 4,000 is posted and its round
+begins. Until then a tick that lies ahead only waits. If a span post jumps
+over the tick block while the tick waits, the tick is still issued, and its
+channels latch as late (see below).
 
-When the tick under consideration has its block posted already (a start in
-the past, or the previous batch still being written when the tick came up),
-it is skipped: ``k`` advances by one and ``T`` by one period, one step per
+When a tick comes up with its block posted already (a start in the past,
+or the previous batch still being written when the tick block went by), it is
+skipped: ``k`` advances by one and ``T`` by one period, one step per
 cycle, until a tick lies ahead. We keep ``T + period`` in a register beside
 ``T``, so each step is a single 40-bit add. The start is expected within
 2^31 blocks (about 3.7 hours) of the time base, because blocks are compared

@@ -68,6 +68,9 @@ module sx_sched_tick
   logic [NumClients-1:0] waiting;
   logic [NumClients-1:0] issue;
   logic [NumClients-1:0] ahead;
+  logic [NumClients-1:0] at_block;
+  logic [NumClients-1:0] watched_q;
+  logic [NumClients-1:0] skip;
   block_t next_post_q;
 
   // Channel flags
@@ -130,8 +133,16 @@ module sx_sched_tick
 
     assign distance = index_q[k][SampleCountW-1-:BlockW] - next_post_q;
     assign ahead[k] = !distance[BlockW-1];
+    assign at_block[k] = index_q[k][SampleCountW-1-:BlockW] == next_post_q;
     assign waiting[k] = state_q[k] == TickWait;
-    assign issue[k] = state_q[k] == TickSeek && primed_q[k] && ahead[k];
+
+    // We issue as late as we safely can, when the tick's block is the next to
+    // be posted, so channels enabled up to then are in the mask. A span that
+    // jumps over the block while we wait still issues, and its channels latch
+    // as late.
+    assign issue[k] = state_q[k] == TickSeek && primed_q[k] &&
+        (at_block[k] || (!ahead[k] && watched_q[k]));
+    assign skip[k] = state_q[k] == TickSeek && primed_q[k] && !ahead[k] && !watched_q[k];
 
     assign tick_batch_valid_o[k] = state_q[k] == TickBatch;
     assign tick_batch_o[k].index = index_q[k];
@@ -151,7 +162,7 @@ module sx_sched_tick
         TickSeek: begin
           if (!tick_cfg_i[k].enable) begin
             state_d[k] = TickIdle;
-          end else if (primed_q[k] && ahead[k]) begin
+          end else if (issue[k]) begin
             state_d[k] = TickWait;
           end
         end
@@ -177,6 +188,7 @@ module sx_sched_tick
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= {NumClients{TickIdle}};
+      watched_q     <= '0;
       enable_q      <= '0;
       restart_q     <= '0;
       index_q       <= '0;
@@ -191,6 +203,7 @@ module sx_sched_tick
     end else begin
       for (int k = 0; k < NumClients; k++) begin
         state_q[k]       <= state_d[k];
+        watched_q[k]     <= state_q[k] == TickSeek && primed_q[k] && ahead[k] && !at_block[k];
         enable_q[k]      <= tick_cfg_i[k].enable;
         settle_q[k]      <= waiting[k];
         all_latched_q[k] <= (mask_q[k] & ~latched_q) == '0;
@@ -215,7 +228,7 @@ module sx_sched_tick
         end else if (state_q[k] == TickSeek && !primed_q[k]) begin
           index_next_q[k] <= index_next_q[k] + SampleCountW'(period_q[k]);
           primed_q[k]     <= 1'b1;
-        end else if ((state_q[k] == TickSeek && !ahead[k]) ||
+        end else if (skip[k] ||
                      (state_q[k] == TickBatch && tick_batch_done_i[k])) begin
           index_q[k]      <= index_next_q[k];
           index_next_q[k] <= index_next_q[k] + SampleCountW'(period_q[k]);
@@ -423,7 +436,8 @@ module sx_sched_tick
     `SX_ASSERT(BatchAfterLastLatch, tick_batch_valid_o[k] |-> (mask_q[k] & ~latched_q) == '0)
     `SX_ASSERT(MaskWithinOwner, (mask_q[k] & ~owned[k]) == '0)
     `SX_ASSERT(TickOnMultipleOfFour, waiting[k] |-> index_q[k][1:0] == '0)
-    `SX_COVER(TickSkipped, state_q[k] == TickSeek && primed_q[k] && !ahead[k])
+    `SX_COVER(TickSkipped, skip[k])
+    `SX_COVER(TickIssuedAfterSpan, issue[k] && !ahead[k])
     `SX_COVER(EmptyBatch, tick_batch_valid_o[k] && mask_q[k] == '0)
     `SX_COVER(DisableDuringWait, waiting[k] && (mask_q[k] & ~enabled_i) != '0)
   end

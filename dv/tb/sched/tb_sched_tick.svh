@@ -125,6 +125,23 @@ function automatic bit posted_by(block_t b, longint t);
   return wrap_diff(b, next) < 0;
 endfunction
 
+// First cycle from t0 on at which block b is the next to be posted or has
+// been passed by a span, which is when a waiting tick is issued
+function automatic longint reached_at(block_t b, longint t0);
+  block_t next;
+  next = '0;
+  foreach (post_hist_at[i]) begin
+    if (post_hist_at[i] <= t0) begin
+      next = post_hist_next[i];
+      continue;
+    end
+    if (wrap_diff(b, next) <= 0) return t0;
+    next = post_hist_next[i];
+    if (wrap_diff(b, next) <= 0) return post_hist_at[i];
+  end
+  return t0;
+endfunction
+
 function automatic sample_index_t tick_index(int k, longint number);
   return tick_start[k] + sample_index_t'(number * tick_period[k]);
 endfunction
@@ -207,7 +224,7 @@ function automatic void judge_batch(batch_rec_t r);
         "client %0d: tick %0d issued after its block was posted", k, number));
   if (skips > 0) count(batches_done[k] == 0 ? "tick_start_past" : "tick_skipped");
   if (skips > 1000) count("tick_long_skip");
-  issue_lo = tick_from[k] + skips;
+  issue_lo = reached_at(tick_block, tick_from[k] + skips);
   issue_hi = issue_lo + 4;
 
   for (int c = 0; c < NumChannels; c++) begin

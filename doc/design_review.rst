@@ -253,4 +253,5 @@ marked *not yet written* belongs to a feature that is not built yet.
      - minor
      - Tick records are built from the tick latch store at the pace the bus
        allows.
-     - Not yet covered: the measurement tick is not issued yet.
+     - ``port_unit`` (batches of both clients beside one dump per visit
+       interval, with 500-cycle write responses; no record dropped).

@@ -151,6 +151,10 @@ offset  name             access  reset       fields
 0x0AC   PART_MEM1_LIMIT  RW0     0           [31:6] client 1 window limit
 0x0B0   ALLOC_MEM_BASE   RO      0           [31:6] window base of this client
 0x0B4   ALLOC_MEM_LIMIT  RO      0           [31:6] window limit of this client
+0x0C0   TICK_START_LO    RW      0           [31:0] first tick's sample index, bits 31:0, bits 1:0 zero
+0x0C4   TICK_START_HI    RW      0           [7:0] first tick's sample index, bits 39:32
+0x0C8   TICK_PERIOD      RW      0           [31:0] tick period in samples
+0x0CC   TICK_CTRL        RW      0           [0] tick enable
 0x100   JOB_CODE         RW      0           search job code, see `Search jobs`_
 0x104   JOB_CODE_RATE    RW      0           search job code rate
 0x108   JOB_PHASE        RW      0           search job first code phase
@@ -221,14 +225,57 @@ bit  cause               set when
 6    search done         a search result record with bit 6 clear is taken in
 7    search cancelled    a search result record with bit 6 set is taken in
 8    loss of lock        a loss-of-lock event record (type 5, kind 5) is taken in
-9    tick complete       never set, because this release builds no tick records
+9    tick complete       the last record of one of the client's tick batches
+                         has left the tick builder, or a batch with no channel
+                         has completed
 ===  ==================  ======================================================
 
-Events set causes 3 and 4 in both clients. Causes 6 to 8 belong to the
+Events set causes 3 and 4 in both clients. Causes 6 to 9 belong to the
 record's client and are set when the port takes the record in, whether or not
 it later reaches the ring. The record cause compares the
 pointers a few cycles after the advance, so a RING_RDPTR write that lands
 within three cycles of it may or may not be taken into account.
+
+Measurement tick
+^^^^^^^^^^^^^^^^
+
+Each client has its own measurement tick. Tick ``k``, counted from 0 at the
+enable, falls on sample index ``T_k = TICK_START + k TICK_PERIOD`` (40 bits,
+modulo 2^40). At every tick the scheduler latches the NCO state of each of
+the client's channels at that sample, and once all of them have latched, the
+port writes one tick record per channel to the client's ring and sets cause 9.
+All records of one tick carry the same ``k`` and ``T_k``.
+
+The start and the period are multiples of four samples, and the period is at
+least 40,920 samples (1 ms). The registers can be changed only while the tick
+is disabled, so every write below gets SLVERR and changes nothing:
+
+- a TICK_START_LO, TICK_START_HI or TICK_PERIOD write while TICK_CTRL[0] is set,
+- a TICK_START_LO write with bit 1 or bit 0 set,
+- a TICK_PERIOD write of a value below 40,920 or not a multiple of four,
+- a TICK_CTRL write with bit 0 set while TICK_PERIOD is below 40,920, which
+  is the case after reset until a period has been written.
+
+Setting TICK_CTRL[0] starts the sequence at ``k = 0``. Writing 1 while the
+tick is enabled changes nothing. Clearing the bit stops new ticks at once. A
+tick whose channels have all latched is still written in full and still sets
+cause 9, but a tick that is still waiting for latches is abandoned and writes
+nothing. Setting the bit again starts over at ``k = 0`` from TICK_START.
+
+For example, with TICK_START_LO 0x0010_0000, TICK_START_HI 0 and TICK_PERIOD
+40,920, tick 2 falls on sample 0x0011_3FB0 (1,130,416). The scheduler issues a
+tick while its block is still ahead of every visit of the client. A tick whose
+block has already been posted when it comes up, because TICK_START lies in the
+past or the previous batch is still being written, is skipped without a
+record, so the tick numbers in the ring can jump.
+
+A tick covers the client's channels that are enabled when it is issued. A
+channel enabled later (also by a search hand-over) gets no record of that
+tick, and a channel disabled before it latches gets none either. A channel
+whose visit spans a gap at the tick sample, or that misses the tick for any
+other reason, gets a record with the invalid flag. The records of one tick
+are written in ascending channel order, at the pace the bus leaves after the
+other records (see `Record intake`_).
 
 Host commands
 ^^^^^^^^^^^^^
@@ -425,6 +472,30 @@ type  record
 5     event
 ====  ==============
 
+Tick (type 1), one per channel of a tick. The NCO fields are the channel's
+state at sample ``T_k`` before that sample is processed, that is, the state it
+holds between samples ``T_k - 1`` and ``T_k``. For a decimated channel they
+are corrected by 3/8 of one decimated sample's step, as :doc:`engine`
+describes, so a full-rate and a decimated channel on the same signal agree.
+
+==========  ==================================================================
+bits        field
+==========  ==================================================================
+3:0         type, 1
+4           gap
+5           invalid, the channel was in a gap at the tick or missed it
+18:12       channel, relative to the client
+22:19       generation
+63:32       tick number ``k``
+103:64      tick sample index ``T_k``
+141:128     code chip
+191:160     code fraction, 2^-32 chip
+203:192     secondary code index
+255:224     epoch count
+287:256     carrier phase, 2^-32 cycle
+335:288     carrier frequency word, signed, as in FREQ_LO and FREQ_HI
+==========  ==================================================================
+
 Raw dump (type 3), written for each dump of a channel with TRACK[8] set. The
 header carries the full epoch count and the number of epochs that a span
 skipped.
@@ -551,14 +622,14 @@ bits        field
 Record intake
 ^^^^^^^^^^^^^
 
-Records come from four sources: ingest events (to both clients), raw dumps,
-tracking and loss-of-lock records of the loop engine, and search results. Each
-source has a one-record slot, and ingest events have one per client. The loop
-and search engines hand over whole records with a valid and ready handshake
-(``trk_rec_*`` and ``srch_rec_*`` of ``sx_port``), leave bit 4 zero and name the
-client in ``record_t.client``. Their ready is high while their slot is empty,
-so it never waits for the bus. It is low in core reset and rises one cycle
-after it.
+Records come from five sources: ingest events (to both clients), raw dumps,
+tracking and loss-of-lock records of the loop engine, search results and tick
+records. Each of the first four has a one-record slot, and ingest events have
+one per client. The loop and search engines hand over whole records with a
+valid and ready handshake (``trk_rec_*`` and ``srch_rec_*`` of ``sx_port``),
+leave bit 4 zero and name the client in ``record_t.client``. Their ready is
+high while their slot is empty, so it never waits for the bus. It is low in
+core reset and rises one cycle after it.
 
 In every cycle at most one slot of each client moves into the client's record
 FIFO. An event and a dump move in the order they arrived, the event first when
@@ -568,6 +639,21 @@ Records of one source therefore keep their order, and a tracking or search
 record can be overtaken by dumps and events that arrive while it waits. The
 FIFO takes one record every eight cycles, so with dumps at least 32 cycles
 apart an engine record waits at most about 40 cycles.
+
+Tick records come from a builder that keeps one batch in service per client.
+It reads the channels of each batch from the tick latch store one by one,
+sharing the store's read port between the two clients by round robin, and
+offers each record to its client's FIFO. One client's slow ring therefore
+never delays the other client's tick. A tick record moves only in a cycle in
+which no other record of the client waits and the client's FIFO is empty,
+because at peak load the engine's records need the whole FIFO to ride out one
+write-response latency. A tick record therefore never waits in a slot, never
+delays another record by more than the eight cycles the FIFO takes to store
+it, and is never dropped for a full FIFO. With the ring disabled or halted it
+is dropped and counted like any record, and a full ring drops it in the
+manager. The batch goes out at the pace that the other records leave, which at
+peak dump load with slow write responses can be a few hundred cycles per
+record.
 
 The FIFO of each client holds 16 records in a register-file macro. A record
 that moves while the FIFO is full, or while the ring is disabled or halted, is
@@ -685,8 +771,25 @@ srch_rsp_valid_i    in   1                               the answer to the reque
 srch_rsp_i          in   ``srch_rsp_t``                  ``job_status_e`` and the slot of an accepted job
 srch_queued_i       in   2 x 8                           slots of each client holding a queued or running job
 search_weight_o     out  2 x 8                           PART_SEARCH_W, fixed from the lock
+tick_cfg_o          out  2 x ``tick_cfg_t``              TICK_START, TICK_PERIOD and TICK_CTRL[0] of each client
+tick_batch_valid_i  in   2                               a client's tick batch is complete, held until done
+tick_batch_i        in   2 x ``tick_batch_t``            the batch's sample index ``T_k`` and number ``k``
+tick_batch_mask_i   in   2 x 128                         the batch's channels, absolute numbers
+tick_batch_done_o   out  2                               the batch has been written; one cycle
+tick_rd_en_o        out  1                               read of the tick latch store
+tick_rd_chan_o      out  ``chan_t``                      channel read, absolute
+tick_rd_data_i      in   ``tick_entry_t``                the channel's entry, one cycle after the read
 ==================  ===  ==============================  ==========================================================
 
 The port sends the next search request only after the answer to the last one.
 A cancel carries zeros in its job fields, and a submit a zero slot.
+
+A tick batch is a valid and ready handshake in which ``tick_batch_done_o``
+is the ready. The batch, its mask and the store entries of its channels must
+stay unchanged from the cycle its valid rises to the cycle of done, and a
+valid in the cycle after done is a new batch. Each mask holds only channels
+of its client. The port reads the store only for channels of a raised batch,
+each client's in ascending channel order, with the two clients' reads
+interleaved. It raises done only after the last record has left the builder,
+so the scheduler may reuse the entries from the next cycle.
 

@@ -38,7 +38,9 @@ bench             scope
                   loop model
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings,
                   search lane, engine record inputs and the AXI4 manager under
-                  backpressure and slow responses
+                  backpressure and slow responses; tick registers, and tick
+                  batches of both clients from a model of the tick latch store
+                  at peak dump load, with every tick record checked
 ``regs_header``   every constant of ``sw/include/sx_regs.h`` against the RTL
                   packages, through DPI-C
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets

@@ -93,7 +93,16 @@ module sx_port
     input  logic                                        srch_rsp_valid_i,
     input  srch_rsp_t                                   srch_rsp_i,
     input  logic      [NumClients-1:0][SearchSlots-1:0] srch_queued_i,
-    output logic      [NumClients-1:0][    WeightW-1:0] search_weight_o
+    output logic      [NumClients-1:0][    WeightW-1:0] search_weight_o,
+
+    output tick_cfg_t   [NumClients-1:0]                  tick_cfg_o,
+    input  logic        [NumClients-1:0]                  tick_batch_valid_i,
+    input  tick_batch_t [NumClients-1:0]                  tick_batch_i,
+    input  logic        [NumClients-1:0][NumChannels-1:0] tick_batch_mask_i,
+    output logic        [NumClients-1:0]                  tick_batch_done_o,
+    output logic                                          tick_rd_en_o,
+    output chan_t                                         tick_rd_chan_o,
+    input  tick_entry_t                                   tick_rd_data_i
 );
 
   localparam logic [ChanW:0] MaxChanSplit = 8'(NumChannels);
@@ -251,6 +260,7 @@ module sx_port
         .srch_queued_i   (srch_queued_i[c]),
         .cause_i         (cause[c]),
         .irq_o           (irq_o[c]),
+        .tick_cfg_o      (tick_cfg_o[c]),
         .count_i         (count_i)
     );
   end
@@ -319,6 +329,27 @@ module sx_port
       .owner_o    (code_owner)
   );
 
+  // Tick records
+  logic [NumClients-1:0] tick_rec_valid;
+  logic [NumClients-1:0] tick_rec_ready;
+  record_t [NumClients-1:0] tick_rec;
+
+  sx_port_tick u_tick (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .chan_split_i      (part_q.part.chan_split[ChanW-1:0]),
+      .tick_batch_valid_i(tick_batch_valid_i),
+      .tick_batch_i      (tick_batch_i),
+      .tick_batch_mask_i (tick_batch_mask_i),
+      .tick_batch_done_o (tick_batch_done_o),
+      .tick_rd_en_o      (tick_rd_en_o),
+      .tick_rd_chan_o    (tick_rd_chan_o),
+      .tick_rd_data_i    (tick_rd_data_i),
+      .rec_valid_o       (tick_rec_valid),
+      .rec_ready_i       (tick_rec_ready),
+      .rec_o             (tick_rec)
+  );
+
   // Records
   logic [NumClients-1:0] accept;
   logic [NumClients-1:0] head_valid;
@@ -346,6 +377,9 @@ module sx_port
       .srch_valid_i(srch_rec_valid_i),
       .srch_ready_o(srch_rec_ready_o),
       .srch_i      (srch_rec_i),
+      .tick_valid_i(tick_rec_valid),
+      .tick_ready_o(tick_rec_ready),
+      .tick_i      (tick_rec),
       .accept_i    (accept),
       .head_valid_o(head_valid),
       .rd_en_i     (head_read),
@@ -430,6 +464,7 @@ module sx_port
       cause[c][IrqSearchCancelled] = srch_result && srch_rec_i.client == c[0] &&
           srch_rec_i.data[SearchCancelledBit];
       cause[c][IrqLossOfLock] = loss_of_lock && trk_rec_i.client == c[0];
+      cause[c][IrqTick] = tick_batch_done_o[c];
     end
   end
 
@@ -444,6 +479,9 @@ module sx_port
   `SX_ASSERT(SearchOnlyLocked, srch_req_valid_o |-> part_q.part.locked)
   `SX_ASSERT(CodeWordOwned,
              code_req_valid_o |-> code_owner == ({1'b0, code_req_addr_o} >= part_q.part.code_split))
+  `SX_ASSERT(
+      TickBatchOwned,
+      (tick_batch_valid_i[0] |-> (tick_batch_mask_i[0] >> part_q.part.chan_split) == '0) and(tick_batch_valid_i[1] |-> (tick_batch_mask_i[1] & ~({NumChannels{1'b1}} << part_q.part.chan_split)) == '0))
   `SX_ASSERT(DumpChannelOwned,
              dump_valid_i |-> dump_i.client == ({1'b0, dump_i.chan} >= part_q.part.chan_split))
   `SX_ASSERT(

@@ -19,6 +19,7 @@ module sx_port_fifo
     input  logic               in_valid_i,
     output logic               in_ready_o,
     output logic               space_o,
+    output logic [    SlotW:0] taken_o,
     input  logic [RecordW-1:0] in_data_i,
 
     output logic                head_valid_o,
@@ -98,6 +99,7 @@ module sx_port_fifo
   );
 
   assign head_valid_o = complete_q != '0;
+  assign taken_o = taken_q;
 
   `SX_ASSERT(PopOnlyHead, pop_i |-> head_valid_o)
   `SX_ASSERT(ReadOnlyHead, rd_en_i |-> head_valid_o)

@@ -50,6 +50,10 @@ package sx_port_pkg;
     RegPartMem1Limit = 12'h0AC,
     RegAllocMemBase  = 12'h0B0,
     RegAllocMemLimit = 12'h0B4,
+    RegTickStartLo   = 12'h0C0,
+    RegTickStartHi   = 12'h0C4,
+    RegTickPeriod    = 12'h0C8,
+    RegTickCtrl      = 12'h0CC,
     RegJobCode       = 12'h100,
     RegJobCodeRate   = 12'h104,
     RegJobPhase      = 12'h108,
@@ -115,6 +119,11 @@ package sx_port_pkg;
   localparam int unsigned StatusSlotLsb = 4;
   localparam int unsigned StatusQueuedLsb = 8;
 
+  // Measurement tick; the start and the period are whole groups of four samples
+  localparam logic [LiteDataW-1:0] MinTickPeriod = 32'd40920;
+  localparam int unsigned TickAlignW = 2;
+  localparam int unsigned TickStartHiW = SampleCountW - LiteDataW;
+
   // Partition reset values
   localparam logic [ChanW:0] ChanSplitReset = 8'd64;
   localparam logic [QuarterW-1:0] QuotaReset = 9'd188;
@@ -165,6 +174,20 @@ package sx_port_pkg;
   localparam int unsigned SearchDetectedBit = 5;
   localparam int unsigned SearchCancelledBit = 6;
   localparam int unsigned SearchInvalidBit = 7;
+
+  // Tick record fields
+  localparam int unsigned TickInvalidBit = 5;
+  localparam int unsigned TickChanLsb = 12;
+  localparam int unsigned TickGenLsb = 19;
+  localparam int unsigned TickNumberLsb = 32;
+  localparam int unsigned TickIndexLsb = 64;
+  localparam int unsigned TickChipLsb = 128;
+  localparam int unsigned TickFracLsb = 160;
+  localparam int unsigned TickSecLsb = 192;
+  localparam int unsigned TickEpochLsb = 224;
+  localparam int unsigned TickCarrPhaseLsb = 256;
+  localparam int unsigned TickCarrFreqLsb = 288;
+  localparam int unsigned TickReserve = 15;
 
   // Interrupt causes, bit positions of IRQ_STATUS and IRQ_ENABLE
   typedef enum logic [3:0] {

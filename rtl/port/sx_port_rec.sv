@@ -3,7 +3,7 @@
 // client's FIFO takes it, one slot per client and cycle in a fixed order. A
 // record that meets a full FIFO, a ring that does not accept records, or a busy
 // dump or event slot is dropped and counted, and the next record carries the
-// gap flag.
+// gap flag. Tick records come last and wait for room instead of being dropped.
 
 `include "sx_assert.svh"
 
@@ -28,6 +28,9 @@ module sx_port_rec
     input  logic    srch_valid_i,
     output logic    srch_ready_o,
     input  record_t srch_i,
+    input  logic    [NumClients-1:0] tick_valid_i,
+    output logic    [NumClients-1:0] tick_ready_o,
+    input  record_t [NumClients-1:0] tick_i,
 
     input logic [NumClients-1:0] accept_i,
 
@@ -44,6 +47,10 @@ module sx_port_rec
 );
 
   localparam int unsigned DropIncW = 3;
+  localparam int unsigned TakenW = $clog2(Depth) + 1;
+  localparam logic [TakenW-1:0] TickRoom = TakenW'(Depth - TickReserve);
+
+  `SX_ASSERT_STATIC(ReserveBelowDepth, TickReserve < Depth)
 
   // Record layouts. The reported taps are packed from the first slot, and a
   // pilot channel's data arm follows them, or goes to a second record at N = 4.
@@ -147,7 +154,11 @@ module sx_port_rec
   logic [NumClients-1:0] leave_dump;
   logic [NumClients-1:0] leave_trk;
   logic [NumClients-1:0] leave_srch;
+  logic [NumClients-1:0] leave_tick;
   logic [NumClients-1:0] leave;
+  logic [NumClients-1:0] hold_ready;
+  logic [NumClients-1:0][TakenW-1:0] fifo_taken;
+  logic [NumClients-1:0] gap_for_tick;
   logic [NumClients-1:0] fifo_ready;
   logic [NumClients-1:0] fifo_space;
   logic [NumClients-1:0] fifo_write;
@@ -163,7 +174,14 @@ module sx_port_rec
       leave_trk[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && trk_pending_q && trk_q.client == c[0];
       leave_srch[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && !leave_trk[c] && srch_pending_q &&
           srch_q.client == c[0];
-      leave[c] = leave_event[c] || leave_dump[c] || leave_trk[c] || leave_srch[c];
+      // A tick record moves only when nothing else of the client waits and
+      // the FIFO keeps TickReserve slots free. The engine records need nearly
+      // the whole FIFO to ride out one write-response latency at peak load.
+      leave_tick[c] = tick_valid_i[c] && !event_pending_q[c] &&
+          !dump_mine[c] && !(trk_pending_q && trk_q.client == c[0]) &&
+          !(srch_pending_q && srch_q.client == c[0]) &&
+          (!accept_i[c] || (hold_ready[c] && fifo_taken[c] < TickRoom));
+      leave[c] = leave_event[c] || leave_dump[c] || leave_trk[c] || leave_srch[c] || leave_tick[c];
       fifo_write[c] = leave[c] && accept_i[c] && fifo_space[c];
       push_drop[c] = leave[c] && !fifo_write[c];
       push_gap_d[c] = push_drop[c] || (push_gap_q[c] && !fifo_write[c]);
@@ -178,6 +196,9 @@ module sx_port_rec
       end else if (leave_trk[c]) begin
         fifo_data[c] = trk_q.data;
         slot_gap[c]  = trk_gap_q;
+      end else if (leave_tick[c]) begin
+        fifo_data[c] = tick_i[c].data;
+        slot_gap[c]  = gap_for_tick[c];
       end else begin
         fifo_data[c] = srch_q.data;
         slot_gap[c]  = srch_gap_q;
@@ -199,6 +220,7 @@ module sx_port_rec
 
   assign trk_ready_o  = open_q && !trk_pending_q;
   assign srch_ready_o = open_q && !srch_pending_q;
+  assign tick_ready_o = leave_tick;
 
   // Arrivals. The engine sends dumps at least 32 cycles apart, so the dump slot
   // is free when a dump arrives, and a dump that finds it taken is dropped.
@@ -233,7 +255,12 @@ module sx_port_rec
     gap_for_dump = 1'b0;
     gap_for_trk = 1'b0;
     gap_for_srch = 1'b0;
+    gap_for_tick = '0;
     for (int c = 0; c < NumClients; c++) begin
+      if (leave_tick[c]) begin
+        gap_for_tick[c] = load_gap_d[c];
+        load_gap_d[c]   = 1'b0;
+      end
       if (event_in) begin
         if (!event_pending_q[c] || leave_event[c]) begin
           event_load[c] = 1'b1;
@@ -358,16 +385,15 @@ module sx_port_rec
   // Record FIFOs. A record waits for the holding register of its client's
   // FIFO, and is dropped only when the FIFO has no free slot.
   for (genvar c = 0; c < NumClients; c++) begin : g_fifo
-    logic hold_ready;
-
     sx_port_fifo #(
         .Depth(Depth)
     ) u_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .in_valid_i  (fifo_write[c]),
-        .in_ready_o  (hold_ready),
+        .in_ready_o  (hold_ready[c]),
         .space_o     (fifo_space[c]),
+        .taken_o     (fifo_taken[c]),
         .in_data_i   (fifo_data[c]),
         .head_valid_o(head_valid_o[c]),
         .rd_en_i     (rd_en_i[c]),
@@ -376,7 +402,7 @@ module sx_port_rec
         .pop_i       (head_pop_i[c])
     );
 
-    assign fifo_ready[c] = hold_ready || !fifo_space[c] || !accept_i[c];
+    assign fifo_ready[c] = hold_ready[c] || !fifo_space[c] || !accept_i[c];
   end
 
   // Drop counters
@@ -434,6 +460,11 @@ module sx_port_rec
   `SX_ASSERT(SearchHeld, srch_valid_i && !srch_ready_o |=> srch_valid_i && $stable(srch_i))
   `SX_ASSERT(TrackingGapClear, trk_valid_i |-> !trk_i.data[RecGapBit])
   `SX_ASSERT(SearchGapClear, srch_valid_i |-> !srch_i.data[RecGapBit])
+  for (genvar c = 0; c < NumClients; c++) begin : g_tick_check
+    `SX_ASSERT(TickHeld,
+               tick_valid_i[c] && !tick_ready_o[c] |=> tick_valid_i[c] && $stable(tick_i[c]))
+  end
+  `SX_ASSERT(TickNeverDroppedForSpace, |(leave_tick & accept_i & ~fifo_write) == 1'b0)
   `SX_ASSERT_KNOWN(EventKindKnown, evt_valid_i ? evt_i.kind : EvtNone)
   `SX_ASSERT_KNOWN(DumpKnown, dump_valid_i ? dump_i : '0)
   `SX_ASSERT(DumpTapsInRange,

@@ -1,8 +1,7 @@
-// One client's AXI4-Lite subordinate and register file. Accesses are taken one
-// at a time, decoded in one cycle and executed in the next, where a channel
-// page access becomes a host command to the scheduler and a code memory access
-// becomes a request to the code memory. A write that completes in the same
-// cycle as a read arrives is executed first.
+// One client's register file behind its AXI4-Lite front end. Accesses are
+// decoded in one cycle and executed in the next, where a channel page access
+// becomes a host command to the scheduler and a code memory access becomes a
+// request to the code memory. Client registers are answered at once.
 
 `include "sx_assert.svh"
 
@@ -74,36 +73,13 @@ module sx_port_regs
     input  logic [IrqW-1:0] cause_i,
     output logic            irq_o,
 
+    output tick_cfg_t tick_cfg_o,
+
     input sample_index_t count_i
 );
 
-  localparam logic [LiteDataW/8-1:0] FullStrobe = '1;
-
-  // Held requests
-  lite_state_e state_q, state_d;
-  logic aw_held_q, aw_held_d;
-  logic w_held_q, w_held_d;
-  logic ar_held_q, ar_held_d;
-  logic [LiteAddrW-1:0] aw_addr_q;
-  logic [LiteAddrW-1:0] ar_addr_q;
-  logic [LiteDataW-1:0] w_data_q;
-  logic [LiteDataW/8-1:0] w_strb_q;
-  logic awready_q;
-  logic wready_q;
-  logic arready_q;
-  logic aw_take;
-  logic w_take;
-  logic ar_take;
-  logic start_write;
-  logic start_read;
-
-  assign aw_take = s_awvalid_i && awready_q;
-  assign w_take = s_wvalid_i && wready_q;
-  assign ar_take = s_arvalid_i && arready_q;
-  assign start_write = state_q == LiteIdle && aw_held_q && w_held_q;
-  assign start_read = state_q == LiteIdle && !start_write && ar_held_q;
-
   // Current access
+  lite_state_e state_q;
   logic is_write_q;
   logic [LiteAddrW-1:0] addr_q;
   logic [LiteDataW-1:0] wdata_q;
@@ -214,6 +190,8 @@ module sx_port_regs
   logic [ThresholdW-1:0] threshold_q;
   logic [SampleCountW-LiteDataW-1:0] time_hi_q;
   logic [2:0] admit_status_q;
+  logic tick_error;
+  logic [LiteDataW-1:0] tick_rdata;
 
   // Execute outcome
   logic exec_error;
@@ -233,6 +211,7 @@ module sx_port_regs
   logic write_partition;
   logic read_time_lo;
   logic write_job;
+  logic write_tick;
   logic exec_search;
   srch_op_e search_op;
   logic search_refused;
@@ -255,6 +234,7 @@ module sx_port_regs
     write_partition = 1'b0;
     read_time_lo = 1'b0;
     write_job = 1'b0;
+    write_tick = 1'b0;
     exec_search = 1'b0;
     search_op = SrchSubmit;
     search_refused = 1'b0;
@@ -297,6 +277,10 @@ module sx_port_regs
           RegIrqStatus: write_irq_status = 1'b1;
           RegIrqEnable: write_irq_enable = 1'b1;
           RegIrqThreshold: write_threshold = 1'b1;
+          RegTickStartLo, RegTickStartHi, RegTickPeriod, RegTickCtrl: begin
+            exec_error = tick_error;
+            write_tick = !exec_error;
+          end
           RegJobCode, RegJobCodeRate, RegJobPhase, RegJobGrid, RegJobFreq, RegJobSpacing,
               RegJobThreshold, RegJobFlags: begin
             exec_error = !job_fields_ok;
@@ -354,6 +338,7 @@ module sx_port_regs
           end
           RegTimeHi: exec_rdata = LiteDataW'(time_hi_q);
           RegBlock: exec_rdata = count_i[SampleCountW-1-:BlockW];
+          RegTickStartLo, RegTickStartHi, RegTickPeriod, RegTickCtrl: exec_rdata = tick_rdata;
           RegJobCode, RegJobCodeRate, RegJobPhase, RegJobGrid, RegJobFreq, RegJobSpacing,
               RegJobThreshold, RegJobFlags, RegSearchStatus:
           exec_rdata = job_rdata;
@@ -382,8 +367,7 @@ module sx_port_regs
     end
   end
 
-  // Access sequence
-  logic response_done;
+  // Front end and access sequence
   logic [1:0] resp_q;
   logic [LiteDataW-1:0] rdata_q;
   cmd_t cmd_q;
@@ -391,139 +375,43 @@ module sx_port_regs
   logic code_we_q;
   logic [CodeAddrW-1:0] code_addr_q;
 
-  assign response_done = state_q == LiteRespond && (is_write_q ? s_bready_i : s_rready_i);
-
-  always_comb begin
-    state_d = state_q;
-    case (state_q)
-      LiteIdle: begin
-        if (start_write || start_read) begin
-          state_d = LiteDecode;
-        end
-      end
-      LiteDecode: state_d = LiteExecute;
-      LiteExecute: begin
-        if (exec_cmd) begin
-          state_d = LiteCmd;
-        end else if (exec_search) begin
-          state_d = LiteSearch;
-        end else if (exec_code) begin
-          state_d = LiteCode;
-        end else begin
-          state_d = LiteRespond;
-        end
-      end
-      LiteCmd: begin
-        if (cmd_ready_i) begin
-          state_d = LiteCmdWait;
-        end
-      end
-      LiteCmdWait: begin
-        if (rsp_valid_i) begin
-          state_d = LiteRespond;
-        end
-      end
-      LiteSearch: begin
-        if (srch_ready_i) begin
-          state_d = LiteSearchWait;
-        end
-      end
-      LiteSearchWait: begin
-        if (srch_rsp_valid_i) begin
-          state_d = LiteRespond;
-        end
-      end
-      LiteCode: begin
-        if (code_ready_i) begin
-          state_d = LiteCodeWait;
-        end
-      end
-      LiteCodeWait: begin
-        if (code_rsp_valid_i) begin
-          state_d = LiteRespond;
-        end
-      end
-      LiteRespond: begin
-        if (response_done) begin
-          state_d = LiteIdle;
-        end
-      end
-      default: state_d = LiteIdle;
-    endcase
-  end
-
-  always_comb begin
-    aw_held_d = aw_held_q;
-    w_held_d  = w_held_q;
-    ar_held_d = ar_held_q;
-    if (aw_take) begin
-      aw_held_d = 1'b1;
-    end
-    if (w_take) begin
-      w_held_d = 1'b1;
-    end
-    if (ar_take) begin
-      ar_held_d = 1'b1;
-    end
-    if (response_done && is_write_q) begin
-      aw_held_d = 1'b0;
-      w_held_d  = 1'b0;
-    end
-    if (response_done && !is_write_q) begin
-      ar_held_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= LiteIdle;
-      aw_held_q <= 1'b0;
-      w_held_q <= 1'b0;
-      ar_held_q <= 1'b0;
-      aw_addr_q <= '0;
-      ar_addr_q <= '0;
-      w_data_q <= '0;
-      w_strb_q <= '0;
-      awready_q <= 1'b0;
-      wready_q <= 1'b0;
-      arready_q <= 1'b0;
-      is_write_q <= 1'b0;
-      addr_q <= '0;
-      wdata_q <= '0;
-      strobe_ok_q <= 1'b0;
-    end else begin
-      state_q   <= state_d;
-      aw_held_q <= aw_held_d;
-      w_held_q  <= w_held_d;
-      ar_held_q <= ar_held_d;
-      awready_q <= state_d == LiteIdle && !aw_held_d;
-      wready_q  <= state_d == LiteIdle && !w_held_d;
-      arready_q <= state_d == LiteIdle && !ar_held_d;
-
-      if (aw_take) begin
-        aw_addr_q <= s_awaddr_i;
-      end
-      if (w_take) begin
-        w_data_q <= s_wdata_i;
-        w_strb_q <= s_wstrb_i;
-      end
-      if (ar_take) begin
-        ar_addr_q <= s_araddr_i;
-      end
-
-      if (start_write) begin
-        is_write_q  <= 1'b1;
-        addr_q      <= aw_addr_q;
-        wdata_q     <= w_data_q;
-        strobe_ok_q <= w_strb_q == FullStrobe;
-      end else if (start_read) begin
-        is_write_q  <= 1'b0;
-        addr_q      <= ar_addr_q;
-        wdata_q     <= '0;
-        strobe_ok_q <= 1'b1;
-      end
-    end
-  end
+  sx_port_lite u_lite (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_awvalid_i     (s_awvalid_i),
+      .s_awready_o     (s_awready_o),
+      .s_awaddr_i      (s_awaddr_i),
+      .s_wvalid_i      (s_wvalid_i),
+      .s_wready_o      (s_wready_o),
+      .s_wdata_i       (s_wdata_i),
+      .s_wstrb_i       (s_wstrb_i),
+      .s_bvalid_o      (s_bvalid_o),
+      .s_bready_i      (s_bready_i),
+      .s_bresp_o       (s_bresp_o),
+      .s_arvalid_i     (s_arvalid_i),
+      .s_arready_o     (s_arready_o),
+      .s_araddr_i      (s_araddr_i),
+      .s_rvalid_o      (s_rvalid_o),
+      .s_rready_i      (s_rready_i),
+      .s_rdata_o       (s_rdata_o),
+      .s_rresp_o       (s_rresp_o),
+      .exec_cmd_i      (exec_cmd),
+      .exec_search_i   (exec_search),
+      .exec_code_i     (exec_code),
+      .cmd_ready_i     (cmd_ready_i),
+      .rsp_valid_i     (rsp_valid_i),
+      .srch_ready_i    (srch_ready_i),
+      .srch_rsp_valid_i(srch_rsp_valid_i),
+      .code_ready_i    (code_ready_i),
+      .code_rsp_valid_i(code_rsp_valid_i),
+      .resp_i          (resp_q),
+      .rdata_i         (rdata_q),
+      .state_o         (state_q),
+      .is_write_o      (is_write_q),
+      .addr_o          (addr_q),
+      .wdata_o         (wdata_q),
+      .strobe_ok_o     (strobe_ok_q)
+  );
 
   // Command, code request and response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -644,16 +532,19 @@ module sx_port_regs
       .irq_o             (irq_o)
   );
 
-  // Outputs
-  assign s_awready_o = awready_q;
-  assign s_wready_o = wready_q;
-  assign s_arready_o = arready_q;
-  assign s_bvalid_o = state_q == LiteRespond && is_write_q;
-  assign s_bresp_o = resp_q;
-  assign s_rvalid_o = state_q == LiteRespond && !is_write_q;
-  assign s_rdata_o = rdata_q;
-  assign s_rresp_o = resp_q;
+  // Measurement tick
+  sx_port_tick_regs u_tick_regs (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .write_i   (state_q == LiteExecute && write_tick),
+      .offset_i  (offset),
+      .wdata_i   (wdata_q),
+      .error_o   (tick_error),
+      .rdata_o   (tick_rdata),
+      .tick_cfg_o(tick_cfg_o)
+  );
 
+  // Outputs
   assign part_write_o = state_q == LiteExecute && write_partition;
   assign part_reg_o = client_reg_e'(offset);
   assign part_wdata_o = wdata_q[PartDataW-1:0];
@@ -678,29 +569,14 @@ module sx_port_regs
       (write_ring_base || write_ring_size || write_ring_rdptr || write_ring_ctrl);
   assign halt_clear_o = state_q == LiteExecute && write_ring_ctrl && wdata_q[1];
 
-  // Protocol checks
-  `SX_ASSERT(AwHeldStable, s_awvalid_i && !s_awready_o |=> s_awvalid_i && $stable(s_awaddr_i))
-  `SX_ASSERT(WHeldStable, s_wvalid_i && !s_wready_o |=> s_wvalid_i && $stable(s_wdata_i) && $stable
-                          (s_wstrb_i))
-  `SX_ASSERT(ArHeldStable, s_arvalid_i && !s_arready_o |=> s_arvalid_i && $stable(s_araddr_i))
-  `SX_ASSERT(BHeldStable, s_bvalid_o && !s_bready_i |=> s_bvalid_o && $stable(s_bresp_o))
-  `SX_ASSERT(RHeldStable, s_rvalid_o && !s_rready_i |=> s_rvalid_o && $stable(s_rdata_o) && $stable
-                          (s_rresp_o))
-  `SX_ASSERT(NoTakeWhileBusy, state_q != LiteIdle |-> !aw_take && !w_take && !ar_take)
+  // Lane handshakes
   `SX_ASSERT(CmdHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
   `SX_ASSERT(CodeHeld, code_valid_o && !code_ready_i |=> code_valid_o && $stable(code_addr_o)
                        && $stable(code_we_o))
-  `SX_ASSERT(ResponseOnlyWhenWaiting, rsp_valid_i |-> state_q == LiteCmdWait)
   `SX_ASSERT(SearchHeld, srch_valid_o && !srch_ready_i |=> srch_valid_o && $stable(srch_o))
-  `SX_ASSERT(SearchResponseOnlyWhenWaiting, srch_rsp_valid_i |-> state_q == LiteSearchWait)
-  `SX_ASSERT(CodeResponseOnlyWhenWaiting, code_rsp_valid_i |-> state_q == LiteCodeWait)
   `SX_ASSERT(LockNeverClears, locked |=> locked)
   `SX_ASSERT(
       EnabledRingInsideWindow,
       ring_enable_q |-> locked && ring_base_q >= own_mem_base_q && {1'b0, ring_base_q} + (RingEndW'(1) << ring_size_q) <= {1'b0, own_mem_limit_q})
-  `SX_ASSERT_KNOWN(AwAddrKnown, s_awvalid_i ? s_awaddr_i : '0)
-  `SX_ASSERT_KNOWN(WDataKnown, s_wvalid_i ? {s_wdata_i, s_wstrb_i} : '0)
-  `SX_ASSERT_KNOWN(ArAddrKnown, s_arvalid_i ? s_araddr_i : '0)
-  `SX_ASSERT_KNOWN(ReadyKnown, {s_awready_o, s_wready_o, s_arready_o, s_bvalid_o, s_rvalid_o})
 
 endmodule

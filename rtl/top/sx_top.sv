@@ -310,6 +310,21 @@ module sx_top
   logic                                                 search_rec_ready;
   record_t                                              search_rec;
 
+  // Measurement tick between the ports and the tick store
+  tick_cfg_t   [NumClients-1:0]                  tick_cfg;
+  logic        [NumClients-1:0]                  tick_batch_valid;
+  tick_batch_t [NumClients-1:0]                  tick_batch;
+  logic        [NumClients-1:0][NumChannels-1:0] tick_batch_mask;
+  logic        [NumClients-1:0]                  tick_batch_done;
+  logic                                          tick_rd_en;
+  chan_t                                         tick_rd_chan;
+  tick_entry_t                                   tick_rd_data;
+
+  assign tick_batch_valid = '0;
+  assign tick_batch = '0;
+  assign tick_batch_mask = '0;
+  assign tick_rd_data = '0;
+
   // Client ports and record manager
   sx_port u_port (
       .clk_i           (clk_i),
@@ -387,7 +402,15 @@ module sx_top
       .srch_rsp_valid_i(search_answer_valid),
       .srch_rsp_i      (search_answer),
       .srch_queued_i   (search_queued),
-      .search_weight_o (search_weight)
+      .search_weight_o (search_weight),
+      .tick_cfg_o        (tick_cfg),
+      .tick_batch_valid_i(tick_batch_valid),
+      .tick_batch_i      (tick_batch),
+      .tick_batch_mask_i (tick_batch_mask),
+      .tick_batch_done_o (tick_batch_done),
+      .tick_rd_en_o      (tick_rd_en),
+      .tick_rd_chan_o    (tick_rd_chan),
+      .tick_rd_data_i    (tick_rd_data)
   );
 
   // Search engine

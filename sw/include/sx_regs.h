@@ -55,6 +55,10 @@
 #define SX_PART_MEM_LIMIT(c) (SX_PART_MEM0_LIMIT + 8u * (uint32_t)(c))
 #define SX_ALLOC_MEM_BASE 0x0B0u
 #define SX_ALLOC_MEM_LIMIT 0x0B4u
+#define SX_TICK_START_LO 0x0C0u
+#define SX_TICK_START_HI 0x0C4u
+#define SX_TICK_PERIOD 0x0C8u
+#define SX_TICK_CTRL 0x0CCu
 #define SX_JOB_CODE 0x100u
 #define SX_JOB_CODE_RATE 0x104u
 #define SX_JOB_PHASE 0x108u
@@ -91,6 +95,10 @@
 #define SX_RING_CTRL_HALTED 0x2u
 #define SX_IRQ_THRESHOLD_MASK 0xFFFFu
 #define SX_TIME_HI_MASK 0xFFu
+#define SX_TICK_START_HI_MASK 0xFFu
+#define SX_TICK_ALIGN 4u
+#define SX_TICK_PERIOD_MIN 40920u
+#define SX_TICK_CTRL_ENABLE 0x1u
 
 /* Partition limits */
 #define SX_NUM_CHANNELS 128u
@@ -258,6 +266,25 @@ typedef struct {
 #define SX_RAW_SLOT_STRIDE 48u
 #define SX_RAW_SLOT_COUNT 9u
 #define SX_RAW_CORR_BITS 24u
+
+/* Tick record: number in beat 0 bits 63:32, sample index in beat 1, NCO state above */
+#define SX_TICK_INVALID (1u << 5)
+#define SX_TICK_CHAN_SHIFT 12u
+#define SX_TICK_CHAN_MASK 0x7F000u
+#define SX_TICK_GEN_SHIFT 19u
+#define SX_TICK_GEN_MASK 0x780000u
+#define SX_TICK_NUMBER_LSB 32u
+#define SX_TICK_INDEX_LSB 64u
+#define SX_TICK_INDEX_MASK 0xFFFFFFFFFFull
+#define SX_TICK_CHIP_LSB 128u
+#define SX_TICK_CHIP_MASK 0x3FFFu
+#define SX_TICK_FRAC_LSB 160u
+#define SX_TICK_SEC_LSB 192u
+#define SX_TICK_SEC_MASK 0xFFFu
+#define SX_TICK_EPOCH_LSB 224u
+#define SX_TICK_CARR_PHASE_LSB 256u
+#define SX_TICK_CARR_FREQ_LSB 288u
+#define SX_TICK_CARR_FREQ_BITS 48u
 
 /* Search result flags in beat 0 */
 #define SX_SRCH_DETECTED (1u << 5)

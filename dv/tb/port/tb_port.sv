@@ -132,6 +132,15 @@ module tb_port;
   logic [1:0][7:0] srch_queued = '0;
   logic [1:0][7:0] search_weight;
 
+  tick_cfg_t [1:0] tick_cfg;
+  logic [1:0] tick_batch_valid = '0;
+  tick_batch_t [1:0] tick_batch = '0;
+  logic [1:0][127:0] tick_batch_mask = '0;
+  logic [1:0] tick_batch_done;
+  logic tick_rd_en;
+  chan_t tick_rd_chan;
+  tick_entry_t tick_rd_data = '0;
+
   sx_port dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -208,7 +217,15 @@ module tb_port;
       .srch_rsp_valid_i(srch_rsp_valid),
       .srch_rsp_i      (srch_rsp),
       .srch_queued_i   (srch_queued),
-      .search_weight_o (search_weight)
+      .search_weight_o (search_weight),
+      .tick_cfg_o        (tick_cfg),
+      .tick_batch_valid_i(tick_batch_valid),
+      .tick_batch_i      (tick_batch),
+      .tick_batch_mask_i (tick_batch_mask),
+      .tick_batch_done_o (tick_batch_done),
+      .tick_rd_en_o      (tick_rd_en),
+      .tick_rd_chan_o    (tick_rd_chan),
+      .tick_rd_data_i    (tick_rd_data)
   );
 
   // Time base
@@ -801,6 +818,10 @@ module tb_port;
     int unsigned missed = 0;
     logic [511:0] bare = record;
     bare[4] = 1'b0;
+    if (record[3:0] == 4'd1) begin
+      check_tick_record(c, record);
+      return;
+    end
     while (expected_record[c].size() != 0 && expected_record[c][0] !== bare) begin
       void'(expected_record[c].pop_front());
       missed++;
@@ -998,6 +1019,8 @@ module tb_port;
         20'h08C,
         20'h09C,
         20'h0B8,
+        20'h0BC,
+        20'h0D0,
         20'hFFC,
         20'h01000,
         20'h0F000,
@@ -1820,6 +1843,7 @@ module tb_port;
       begin
         running++;
         inject_permille = 5;
+        tick_queue(0, owned_mask(0));
         produce(3000, 300, 5, -1);
         running--;
       end
@@ -1865,6 +1889,7 @@ module tb_port;
     srch_rec_valid = 1'b0;
     inject_permille = 0;
     clear_search_state();
+    clear_tick_state();
     for (int c = 0; c < 2; c++) begin
       clear_engine_causes(c);
       expected_cmd[c].delete();
@@ -1907,6 +1932,8 @@ module tb_port;
       expect_equal("first access after reset", 64'({resp[c], data[c]}), 64'({Okay, IdSxg1}));
     end
   endtask
+
+  `include "tb_port_tick.svh"
 
   // Test
 
@@ -1971,6 +1998,14 @@ module tb_port;
       share_phase(weights[round][0] == 0 ? 1 : weights[round][0],
                   weights[round][1] == 0 ? 1 : weights[round][1]);
       latency_phase();
+      if (trace) begin
+        $display("%0d: tick registers", cycle);
+      end
+      fork
+        tick_register_phase(0);
+        tick_register_phase(1);
+      join
+      tick_traffic_phase();
       if (round == 0) begin
         reset_in_traffic();
       end
@@ -2018,7 +2053,16 @@ module tb_port;
           "no drop at a 500-cycle response",
           "client 1 holds all 16 credits",
           "several bursts outstanding",
-          "halt with bursts outstanding"
+          "halt with bursts outstanding",
+          "tick register",
+          "tick store read",
+          "tick done",
+          "tick reads interleaved",
+          "tick batch not held up by the other client",
+          "tick record",
+          "tick no drop at peak load",
+          "tick cause",
+          "tracking record beside ticks waited"
       };
       foreach (required[k]) begin
         automatic bit found = 1'b0;
@@ -2043,6 +2087,8 @@ module tb_port;
              checks["code_access"], checks["record"], checks["burst_shape"]);
     $display("checks: %0d search requests, %0d engine records", checks["search request"],
              checks["record input ready"]);
+    $display("checks: %0d tick records, %0d tick batches", checks["tick record"],
+             checks["tick done"]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -204,11 +204,6 @@ module sx_top
   chan_t                                         tick_rd_chan;
   tick_entry_t                                   tick_rd_data;
 
-  assign tick_cfg        = '0;
-  assign tick_batch_done = '0;
-  assign tick_rd_en      = 1'b0;
-  assign tick_rd_chan    = '0;
-
   // Scheduler and contexts
   sx_sched u_sched (
       .clk_i             (clk_i),
@@ -412,7 +407,15 @@ module sx_top
       .srch_rsp_valid_i(search_answer_valid),
       .srch_rsp_i      (search_answer),
       .srch_queued_i   (search_queued),
-      .search_weight_o (search_weight)
+      .search_weight_o (search_weight),
+      .tick_cfg_o        (tick_cfg),
+      .tick_batch_valid_i(tick_batch_valid),
+      .tick_batch_i      (tick_batch),
+      .tick_batch_mask_i (tick_batch_mask),
+      .tick_batch_done_o (tick_batch_done),
+      .tick_rd_en_o      (tick_rd_en),
+      .tick_rd_chan_o    (tick_rd_chan),
+      .tick_rd_data_i    (tick_rd_data)
   );
 
   // Search engine

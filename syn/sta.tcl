@@ -49,7 +49,9 @@ report_tns -digits 1
 # We resize drivers against the slew and capacitance limits, as the flow does
 # before placement. Buffers come only with placement, so a net that fans out
 # to many macros still looks slower here than it will after layout.
-repair_design
+# The synchronized resets fan out to every flop of their domain, and placement
+# would buffer them. Gain-based buffering builds that tree before placement.
+repair_design -pre_placement -buffer_gain 4.0
 puts "$design: after driver sizing"
 report_design_area
 report_checks -path_delay max -path_group $groups -group_path_count 10 \

@@ -333,6 +333,37 @@ the ``fifo`` testbench on every ``2^(w+1)``-th push of each configuration.
 The harness adds induction invariants that tie the pointers to the push and
 pop counts.
 
+Gate-level simulation
+---------------------
+
+``make gls`` runs the ingest bench on the synthesized ``sx_ingest``. It runs
+the synthesis step of the flow with ``syn/config.mk``, which writes the
+netlist to ``build/synth/results/asap7/sx_ingest/base/1_2_yosys.v``, builds
+that netlist into the ``ingest`` testbench under Verilator and runs
+``ingest_unit``, ``ingest_unit_s2`` and ``ingest_saturation`` with the
+plusargs, seeds and pass rule of ``make test``. The bench instantiates
+``sx_ingest`` by name, and its struct signals connect to the netlist's flat
+ports as they are, without a wrapper. The netlist carries none of the RTL's
+assertions, and only the bench's own checks run. The target fails when a
+test fails or when Verilator or the cell models are missing.
+
+The combinational cells come from the platform's ``verilog/stdcell`` models
+(the RVT files, ``dff.v`` and ``empty.v``). We leave out its SEQ file and use
+``dv/gls/asap7_seq_cells.v``, written from the ``ff`` groups of the Liberty,
+because Verilator evaluates the library's UDP flops so that a flop takes the
+value its neighbour launches on the same edge. A two-flop reset synchronizer
+then releases after one edge, and the FIFO delivers entries it never wrote.
+The platform's ``fakeregfile_128x64.v`` has the pins of a one-port RAM and
+ORs the write data into the word, which does not match the macro's LEF and
+Liberty, so the ring macros use the model in ``dv/tb/ram_macro``.
+
+All three tests pass on the netlist. From a clean tree ``make gls`` took
+5 minutes 9 seconds on a loaded machine (synthesis 40 s, the Verilator build
+85 s, the three tests 104 s with two in parallel), and it is not part of CI.
+Verilator has two states, and the random initial state stands in for X. Also,
+the release check that the netlist leaves reset from X in Icarus with every
+control output known has not been run.
+
 Not yet verified
 ----------------
 

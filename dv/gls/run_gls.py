@@ -1,0 +1,45 @@
+#!/usr/bin/env python3
+"""Run tests of dv/tests.list on the gate-level build in build/gls."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import sys
+
+DV = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(DV))
+
+import run_tests  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="tests run in parallel")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("names", nargs="+", help="tests to run")
+    args = parser.parse_args()
+
+    # Same plusargs and seeds as the RTL run
+    listed = {entry[0]: entry for entry in run_tests.read_list(DV / "tests.list")}
+    missing = [name for name in args.names if name not in listed]
+    for name in missing:
+        print(f"FAIL  {name} not in dv/tests.list")
+    tests = [[name, "gls"] + listed[name][2:] for name in args.names if name in listed]
+
+    log_dir = DV.parent / "build" / "gls" / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    failed = len(missing)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_tests.run, test, log_dir, args.timeout) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, passed, reason, elapsed = future.result()
+            detail = "" if passed else f" {reason}, build/gls/logs/{name}.log"
+            print(f"{'PASS' if passed else 'FAIL':5} {name} ({elapsed:.1f} s){detail}", flush=True)
+            failed += 0 if passed else 1
+
+    print(f"{len(args.names) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

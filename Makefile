@@ -89,13 +89,13 @@ pnr:
 # The platform's SEQ cell models are left out for dv/gls/asap7_seq_cells.v,
 # because Verilator runs their UDP flops with a race on a shared clock edge.
 GLS_UNIT := sx_ingest
-GLS_TESTS := ingest_unit ingest_unit_s2 ingest_saturation
+GLS_TESTS := ingest_saturation ingest_unit ingest_unit_s2
 GLS_NETLIST := build/synth/results/asap7/$(GLS_UNIT)/base/1_2_yosys.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/*RVT*.v)) \
   $(GLS_CELL_DIR)/dff.v $(GLS_CELL_DIR)/empty.v dv/gls/asap7_seq_cells.v
 GLS_FLAGS := --binary --timing --assert -j 2 -Wno-fatal --timescale-override 1ps/1ps \
-  --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2
+  --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: gls
 

@@ -358,10 +358,15 @@ ORs the write data into the word, which does not match the macro's LEF and
 Liberty, so the ring macros use the model in ``dv/tb/ram_macro``.
 
 All three tests pass on the netlist. From a clean tree ``make gls`` took
-5 minutes 9 seconds on a loaded machine (synthesis 40 s, the Verilator build
-85 s, the three tests 104 s with two in parallel), and it is not part of CI.
-Verilator has two states, and the random initial state stands in for X. Also,
-the release check that the netlist leaves reset from X in Icarus with every
+4 minutes 22 seconds on a loaded machine (synthesis 30 s, the Verilator build
+65 s, the three tests 163 s with two in parallel). It is not in the CI
+command. To show that the run can fail on the netlist itself, we tied the
+asynchronous reset of one bit of the sample counter (``count_o[5]``) high in
+a copy of the netlist, and ``ingest_unit`` failed on it after its first core
+reset.
+
+Verilator has two states, and the random initial state stands in for X. The
+release check that the netlist leaves reset from X in Icarus with every
 control output known has not been run.
 
 Not yet verified

@@ -362,8 +362,8 @@ All three tests pass on the netlist. From a clean tree ``make gls`` took
 65 s, the three tests 163 s with two in parallel). It is not in the CI
 command. To show that the run can fail on the netlist itself, we tied the
 asynchronous reset of one bit of the sample counter (``count_o[5]``) high in
-a copy of the netlist, and ``ingest_unit`` failed on it after its first core
-reset.
+a copy of the netlist, and ``ingest_unit`` failed on it in its snapshot tap
+checks.
 
 Verilator has two states, and the random initial state stands in for X. The
 release check that the netlist leaves reset from X in Icarus with every

@@ -85,8 +85,9 @@ pnr:
 	DESIGN_NAME=$(PNR_UNIT) nice -n 15 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr
 
-# Gate-level simulation of the synthesized ingest under its own unit bench.
-# The platform's SEQ cell models are left out for dv/gls/asap7_seq_cells.v,
+# Gate-level simulation of the synthesized ingest: its unit bench in Verilator,
+# and a reset from X in Icarus with the platform's own four-state cells. The
+# Verilator build leaves the SEQ cell models out for dv/gls/asap7_seq_cells.v,
 # because Verilator runs their UDP flops with a race on a shared clock edge.
 GLS_UNIT := sx_ingest
 GLS_TESTS := ingest_saturation ingest_unit ingest_unit_s2
@@ -94,6 +95,8 @@ GLS_NETLIST := build/synth/results/asap7/$(GLS_UNIT)/base/1_2_yosys.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/*RVT*.v)) \
   $(GLS_CELL_DIR)/dff.v $(GLS_CELL_DIR)/empty.v dv/gls/asap7_seq_cells.v
+GLS_X_CELLS = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+GLS_IVERILOG ?= iverilog
 GLS_FLAGS := --binary --timing --assert -j 2 -Wno-fatal --timescale-override 1ps/1ps \
   --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O1
 
@@ -102,7 +105,9 @@ GLS_FLAGS := --binary --timing --assert -j 2 -Wno-fatal --timescale-override 1ps
 gls:
 	@test -n "$${FLOW_HOME:-}" && test -f $(GLS_CELL_DIR)/empty.v || \
 	  { echo "gls: no ASAP7 cell models under FLOW_HOME"; exit 1; }
-	@command -v $(VERILATOR) > /dev/null || { echo "gls: $(VERILATOR) not found"; exit 1; }
+	@for tool in $(VERILATOR) $(GLS_IVERILOG) vvp; do \
+	  command -v $$tool > /dev/null || { echo "gls: $$tool not found"; exit 1; }; \
+	done
 	DESIGN_NAME=$(GLS_UNIT) TMPDIR=/tmp nice -n 15 $(MAKE) --no-print-directory \
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/build/synth NUM_CORES=2 synth
@@ -111,7 +116,10 @@ gls:
 	nice -n 15 $(VERILATOR) $(GLS_FLAGS) --Mdir build/gls -o sim --top-module tb_ingest \
 	  -f dv/gls/ingest.f $(GLS_NETLIST) $(GLS_CELLS) $(WAIVERS) > build/gls/build.log 2>&1 || \
 	  { tail -20 build/gls/build.log; exit 1; }
-	nice -n 15 python3 dv/gls/run_gls.py -j 2 $(GLS_TESTS)
+	$(GLS_IVERILOG) -g2012 -o build/gls/ingest_reset_x.vvp -s tb_ingest_reset_x \
+	  dv/gls/tb_ingest_reset_x.sv $(GLS_NETLIST) $(GLS_X_CELLS) dv/tb/ram_macro/asap7_macro_models.sv \
+	  > build/gls/reset_x_build.log 2>&1 || { tail -20 build/gls/reset_x_build.log; exit 1; }
+	nice -n 15 python3 dv/gls/run_gls.py -j 2 --vvp build/gls/ingest_reset_x.vvp $(GLS_TESTS)
 
 # Planted faults of the units whose own tests pass, each on a copy of the tree
 MUTANT_UNITS ?= ingest corr sched port loop search disc

@@ -345,7 +345,7 @@ plusargs, seeds and pass rule of ``make test``. The bench instantiates
 ``sx_ingest`` by name, and its struct signals connect to the netlist's flat
 ports as they are, without a wrapper. The netlist carries none of the RTL's
 assertions, and only the bench's own checks run. The target fails when a
-test fails or when Verilator or the cell models are missing.
+test fails or when a tool or the cell models are missing.
 
 The combinational cells come from the platform's ``verilog/stdcell`` models
 (the RVT files, ``dff.v`` and ``empty.v``). We leave out its SEQ file and use
@@ -357,17 +357,41 @@ The platform's ``fakeregfile_128x64.v`` has the pins of a one-port RAM and
 ORs the write data into the word, which does not match the macro's LEF and
 Liberty, so the ring macros use the model in ``dv/tb/ram_macro``.
 
-All three tests pass on the netlist. From a clean tree ``make gls`` took
-4 minutes 22 seconds on a loaded machine (synthesis 30 s, the Verilator build
-65 s, the three tests 163 s with two in parallel). It is not in the CI
-command. To show that the run can fail on the netlist itself, we tied the
-asynchronous reset of one bit of the sample counter (``count_o[5]``) high in
-a copy of the netlist, and ``ingest_unit`` failed on it in its snapshot tap
-checks.
+Verilator has two states, and its random initial state stands in for X. The
+same target therefore also runs ``dv/gls/tb_ingest_reset_x.sv`` on the
+netlist in Icarus, with the platform's cell models as they are (Icarus runs
+their UDP flops correctly). Every flop starts at X. The bench holds both
+resets, releases the core reset and then the front-end reset, and feeds 300
+samples. In reset it expects ``fe_accept_o`` and every strobe low and the
+counter, tags and void flags at zero. From then on every strobe, the time
+base and the post and event payloads must be known in every core cycle, and
+at the end the counter must equal the samples taken, with one post per
+complete block and one tap sample per four samples.
 
-Verilator has two states, and the random initial state stands in for X. The
-release check that the netlist leaves reset from X in Icarus with every
-control output known has not been run.
+Only the first tap sample after reset may carry X. It is the sum of the
+group's first sample and ``dec_sum_q``, a register without reset that the
+group position masks to zero, and the synthesized adder merges that mask
+into its carry logic, where the cells resolve it pessimistically. The value
+is right for every 0 and 1 start, as the Verilator runs from random state
+show.
+
+========================  ==========  ==========================================
+test                      simulator   result
+========================  ==========  ==========================================
+``ingest_unit``           Verilator   pass
+``ingest_unit_s2``        Verilator   pass
+``ingest_saturation``     Verilator   pass
+``ingest_reset_x``        Icarus      pass
+========================  ==========  ==========================================
+
+From a clean tree ``make gls`` took 3 minutes 12 seconds with the machine's
+8 cores at a load of about 14 (synthesis 30 s, the Verilator build 41 s,
+``ingest_saturation`` 113 s beside the other three), and 5 minutes at a load
+of about 23. It is not in the CI command. To show that the runs can fail on
+the netlist itself, we tied the asynchronous reset of one bit of the sample
+counter (``count_o[5]``) high in a copy of the netlist. ``ingest_unit``
+failed on it in its snapshot tap checks, and ``ingest_reset_x`` found the
+counter unknown in reset.
 
 Not yet verified
 ----------------
@@ -376,4 +400,6 @@ The measurement tick is not built, so findings 10 and 23 and the tick
 invariant have no test (see :doc:`design_review`). Only the FIFO has a formal
 proof. ``make coverage`` is not part of CI, because it repeats every test
 with instrumented builds and would double the time of a CI run. The ordering and ownership rules of the record path, the command port
-and the job queues are checked by simulation only.
+and the job queues are checked by simulation only. Only ``sx_ingest`` has been
+simulated as a netlist. No top-level test has run on a netlist of the whole
+block, and no other unit has been started from X.

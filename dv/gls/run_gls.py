@@ -4,7 +4,9 @@
 import argparse
 import concurrent.futures
 import pathlib
+import subprocess
 import sys
+import time
 
 DV = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(DV))
@@ -12,10 +14,32 @@ sys.path.insert(0, str(DV))
 import run_tests  # noqa: E402
 
 
+def run_vvp(image, log_dir, timeout):
+    name = pathlib.Path(image).stem
+    log = log_dir / f"{name}.log"
+    start = time.monotonic()
+    with log.open("w") as handle:
+        try:
+            result = subprocess.run(["vvp", "-n", image], stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return name, False, f"timeout after {timeout} s", time.monotonic() - start
+    elapsed = time.monotonic() - start
+    lines = log.read_text(errors="replace").splitlines()
+    if result.returncode != 0:
+        return name, False, f"exit status {result.returncode}", elapsed
+    if any(run_tests.BAD_LINE.match(line) for line in lines):
+        return name, False, "error in log", elapsed
+    if not any(line.strip() == "TEST PASSED" for line in lines):
+        return name, False, "no TEST PASSED line", elapsed
+    return name, True, "", elapsed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", "--jobs", type=int, default=2, help="tests run in parallel")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("--vvp", action="append", default=[], help="Icarus image to run as well")
     parser.add_argument("names", nargs="+", help="tests to run")
     args = parser.parse_args()
 
@@ -29,15 +53,17 @@ def main():
     log_dir = DV.parent / "build" / "gls" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     failed = len(missing)
+    total = len(args.names) + len(args.vvp)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_tests.run, test, log_dir, args.timeout) for test in tests]
+        futures += [pool.submit(run_vvp, image, log_dir, args.timeout) for image in args.vvp]
         for future in concurrent.futures.as_completed(futures):
             name, passed, reason, elapsed = future.result()
             detail = "" if passed else f" {reason}, build/gls/logs/{name}.log"
             print(f"{'PASS' if passed else 'FAIL':5} {name} ({elapsed:.1f} s){detail}", flush=True)
             failed += 0 if passed else 1
 
-    print(f"{len(args.names) - failed} passed, {failed} failed")
+    print(f"{total - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 

@@ -117,7 +117,7 @@ one unit, and `make coverage` measures line coverage over the test list.
 | discriminator and loop update per interval in a 95-interval burst | 72 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
 | planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
-| ingest unit tests on the synthesized `sx_ingest` netlist | 3 of 3 pass | all pass | `make gls` |
+| ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 
 The latencies run from the front-end edge that delivers an epoch's last
 sample to the OKAY response of its record's burst. The search figures come

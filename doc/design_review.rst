@@ -47,7 +47,8 @@ marked *not yet written* belongs to a feature that is not built yet.
      - serious
      - The running frequency lives in the engine's NCO state. The carrier
        frequency and the slew each carry a command number and act once.
-     - ``corr_unit`` (rate ramp, slew once) and ``rate_ramp_slew``.
+     - ``corr_unit`` (rate ramp, slew once), ``rate_ramp_slew`` and
+       ``mode_slew_once``.
    * - 4
      - A disabled channel is re-enabled for a new satellite and then receives
        the loop's late frequency write for the old one.
@@ -124,7 +125,7 @@ marked *not yet written* belongs to a feature that is not built yet.
      - The engine computes all nine taps. A new N takes effect at the next
        dump boundary and the dump carries it, so the discriminator can drop
        the interval that contains the change.
-     - ``corr_unit`` (N change).
+     - ``corr_unit`` (N change) and ``mode_n_change``.
    * - 14
      - Quotas adding up to more than 94 units let one client's enables turn
        the other's into over total.

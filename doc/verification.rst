@@ -202,6 +202,62 @@ generation starts at K = 20, so its first 18 dumps cannot be touched by its
 own loop, and each of them must equal the model's dump from the host's
 settings. A late write of the old generation would change them.
 
+Mode changes
+------------
+
+=======================  ========================================================
+test                     what it shows
+=======================  ========================================================
+mode_n_change            live changes of N inside an interval, in its last epoch
+                         and while the visit that closes an epoch is in the
+                         engine: raw dumps show the new N from the next
+                         boundary, and the split interval's tracking record is
+                         invalid
+mode_reconfig_in_engine  a carrier command swept one cycle at a time across the
+                         context read of its channel, a refused structural
+                         write after each, and disables swept around a visit
+                         that dumps
+mode_live_fields         every live register of the page on a full-rate and a
+                         decimated channel, each seen by the first visit after
+                         it
+mode_slew_once           slews applied once, their epoch invalid and the next
+                         valid, two slews in consecutive gaps of a decimated
+                         channel and two in one gap
+mode_admission           every enable outcome but over total against the model,
+                         busy while a rebalance holds a freed unit, cause 5
+=======================  ========================================================
+
+A write that reaches a channel page while the channel's visit is being set up
+is seen by that visit only if it completed before the context read, and the
+bench cannot see that read. So the ``mode_`` tests that time a write against
+a visit keep both outcomes open. For each such write the model runs the
+channel twice, once with the write seen by the visit of its round and once
+with it seen by the next visit, up to the next open write, and the raw dumps
+that arrived must equal one of the two. The outcome is then fixed, and the
+whole run is compared as usual. A write that matches neither, such as a
+carrier command that is lost or applied twice, fails the test.
+
+In ``mode_reconfig_in_engine`` the channel's context is read a few dozen
+cycles after the front-end edge that completes its block. The sweep must
+switch from the earlier visit to the later one exactly once, and at least six
+commands must fall in the 36 cycles after the switch, where the visit is in
+the engine. A disable before the read stops that visit's dump, and one after
+it lets the dump through with the old generation. No dump of a later round
+may arrive.
+
+``mode_admission`` never sees over total. It cannot be reached at the top
+level, because the lock needs the quotas to add up to 376 quarter units or
+less and the quota is checked first. While a client rebalances, the model
+knows nothing of the move, so the busy answers and the held unit in COST are
+checked against the rules of :doc:`scheduler`, and the retry after the move
+is scored by the model again.
+
+``mode_live_fields`` and ``mode_slew_once`` also show that the prediction
+changes when a write is moved to the next visit, or when a slew is applied
+twice, not at all or 1/16 chip off, so the comparison could not pass with
+such a fault. Raw dumps resolve the code phase only to about one channel
+sample.
+
 Invariant checkers
 ------------------
 

@@ -284,6 +284,37 @@ class sx_tb_mode_test extends sx_tb_test;
     return ok;
   endfunction
 
+  // The open writes of one channel in delay order switch from the visit of
+  // their round to the next visit at most once. Those of the 36 cycles after
+  // the switch met the visit in the engine.
+  function bit sweep_ok(sx_tb_chan ch, string what, output int in_visit);
+    sx_tb_mode_pending mine[$];
+    int first_late;
+    int late = 0;
+    bit ordered;
+    foreach (pending[k]) if (pending[k].ch == ch) mine.push_back(pending[k]);
+    ordered  = monotonic(mine, first_late);
+    in_visit = 0;
+    foreach (mine[k]) begin
+      if (mine[k].outcome == 1) late++;
+      if (mine[k].outcome == 1 && mine[k].delay < first_late + 36) in_visit++;
+    end
+    sx_tb_log::check("write outcome in delay order", ordered, $sformatf(
+                     "%s: a later %s was seen by an earlier visit than one before it", ch.name, what
+                     ));
+    sx_tb_log::info($sformatf(
+                    "%s: %0d %s writes, %0d seen by the visit of their round, %0d by the next, first late at %0d cycles, %0d inside the visit",
+                    ch.name,
+                    mine.size(),
+                    what,
+                    mine.size() - late,
+                    late,
+                    first_late,
+                    in_visit
+                    ));
+    return ordered && late > 0 && late < mine.size();
+  endfunction
+
   // Dumps of a channel whose TRACK[8] was clear at its dump leave no record
   function bit drop_unrecorded(sx_tb_chan ch);
     sx_ref_dump keep[$];
@@ -549,17 +580,27 @@ class sx_tb_mode_test extends sx_tb_test;
 endclass
 
 // A channel reconfigured while its block is in the engine. Channels 0 to 2
-// of client 0 visit ahead of channel 3, so its visit starts about 110 cycles
-// after the post of its block. We sweep a carrier command (FREQ_HI) across
-// that visit a few cycles at a time, each followed at once by a structural
-// write that must be refused. Then fresh channels, each in the same place in
-// the round, are disabled at swept times around a visit that dumps.
+// of client 0 visit ahead of channel 3, whose context is read a few dozen
+// cycles after the front-end edge that completes its block. We sweep a
+// carrier command (FREQ_HI) across that read one cycle at a time, each
+// followed at once by a structural write that must be refused. The first
+// command seen only by the next visit marks the read, and the commands of
+// the 36 cycles after it meet the visit in the engine. Then fresh channels,
+// each in the same place in the round, are disabled at swept times around a
+// visit that dumps. Last, a decimated channel in the same place gets the
+// carrier sweep across the context read of its group visits. The delays are
+// plusargs, so a sweep can be widened.
 class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
-  int first_delay = 40;
-  int last_delay = 250;
-  int step = 3;
+  int first_delay = 10;
+  int last_delay = 70;
+  int step = 1;
+  int disable_first = -20;
+  int disable_last = 90;
   int disable_points = 12;
+  int group_first = 16;
+  int group_last = 64;
   sx_tb_chan target;
+  sx_tb_chan slow;
   sx_tb_chan fillers[$];
   sx_tb_chan leavers[$];
   int leaver_delay[$];
@@ -590,12 +631,16 @@ class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
     void'($value$plusargs("last_delay=%d", last_delay));
     void'($value$plusargs("step=%d", step));
     void'($value$plusargs("disable_points=%d", disable_points));
+    void'($value$plusargs("disable_first=%d", disable_first));
+    void'($value$plusargs("disable_last=%d", disable_last));
     build(SigRandom);
     boot();
     add_fillers(fillers);
     add_channel(0, 3, direct_spec(1'b0, 3, FastCodeRate, random_freq()), target, 5);
+    add_channel(1, 0, direct_spec(1'b1, 4, FastCodeRate, random_freq()), slow, 5);
     foreach (fillers[k]) env.enable_channel(fillers[k]);
     env.enable_channel(target);
+    env.enable_channel(slow);
     env.wait_blocks(int'(target.start_block - env.fe.block_now()) + 2);
 
     // Carrier commands across the visit, each with a refused structural write
@@ -623,7 +668,7 @@ class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
     wait_drained(target);
     for (int k = 0; k < disable_points; k++) begin
       sx_tb_chan ch;
-      int delay = first_delay + k * (last_delay - first_delay) / (disable_points - 1);
+      int delay = disable_first + k * (disable_last - disable_first) / (disable_points - 1);
       longint round;
       int resp;
       add_channel(0, 4 + k, direct_spec(1'b0, 2 + k % 3, FastCodeRate, random_freq()), ch, 3);
@@ -642,6 +687,23 @@ class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
       leaver_delay.push_back(delay);
       leaver_round.push_back(round);
       wait_drained(ch);
+    end
+
+    // Carrier commands across the context read of the decimated channel,
+    // which now visits after channels 0 to 2 in the rounds of its phase
+    block = env.fe.block_now() + 1;
+    while (int'(block % 4) != slow.phase) block++;
+    for (int delay = group_first; delay <= group_last; delay += 2) begin
+      longint freq = random_freq();
+      env.fe.wait_index(BlockSamples * block + 96);
+      live_write(slow, PageFreqLo, freq[31:0], block, index);
+      visit_write(slow, PageFreqHi, {16'h0, freq[47:32]}, block, delay, 1'b1);
+      live_write(slow, PageDump, 32'd63, block, index);
+      release_hold(1);
+      sx_tb_log::check("structural write refused", index < 0, $sformatf(
+                       "%s DUMP taken while enabled", slow.name));
+      if (index < 0) refused_writes++;
+      block += 8;
     end
     finish_mode();
   endtask
@@ -687,29 +749,14 @@ class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
   endfunction
 
   virtual function bit reached();
-    int first_late;
-    bit ordered = monotonic(pending, first_late);
-    int late = 0;
-    foreach (pending[k]) begin
-      if (pending[k].outcome == 1) late++;
-      if (pending[k].outcome == 1 && pending[k].delay < first_late + 36) engine_points++;
-    end
-    sx_tb_log::check("write outcome in delay order", ordered,
-                     "a later carrier command was seen by an earlier visit than one before it");
-    sx_tb_log::info($sformatf(
-                    "%0d carrier commands: %0d seen by the visit of their round, %0d by the next, first late at %0d cycles, %0d inside the visit",
-                    pending.size(),
-                    pending.size() - late,
-                    late,
-                    first_late,
-                    engine_points
-                    ));
+    int group_points;
+    bit ok = sweep_ok(target, "carrier command", engine_points);
+    ok &= sweep_ok(slow, "carrier command", group_points);
     sx_tb_log::info(
         $sformatf(
         "%0d disables let the dump visit through, %0d stopped it", late_disables, early_disables));
-    return ordered && late > 0 && late < pending.size() && engine_points >= 6 &&
-        resolved == pending.size() && refused_writes == pending.size() &&
-        late_disables > 0 && early_disables > 0;
+    return ok && engine_points >= 6 && group_points >= 3 && resolved == pending.size() &&
+        refused_writes == pending.size() && late_disables > 0 && early_disables > 0;
   endfunction
 endclass
 
@@ -719,9 +766,9 @@ endclass
 // 4j + 3. A change written inside epoch 5 splits interval 1, which must be
 // invalid, while interval 2 is valid with the new N. A change written in
 // epoch 15 starts with interval 4, so intervals 3 and 4 are both valid.
-// Six more changes meet the visit that closes epoch 4j + 1 while it is in the
-// engine, so the new N starts with epoch 4j + 2 or 4j + 3 and interval j is
-// invalid either way.
+// Six more changes are timed 14 to 54 cycles after the block whose visit
+// closes epoch 4j + 1, across that visit's context read, so the new N starts
+// with epoch 4j + 2 or 4j + 3 and interval j is invalid either way.
 class sx_tb_test_mode_n_change extends sx_tb_mode_test;
   sx_tb_chan target;
   sx_tb_chan fillers[$];
@@ -753,7 +800,7 @@ class sx_tb_test_mode_n_change extends sx_tb_mode_test;
     block_write(target, PageTrack, track_word(3), s + 61, index);
     for (int k = 0; k < 6; k++) begin
       int j = 5 + 2 * k;
-      visit_write(target, PageTrack, track_word(taps[k]), s + 16 * j + 8, 60 + 30 * k);
+      visit_write(target, PageTrack, track_word(taps[k]), s + 16 * j + 8, 14 + 8 * k);
       engine_intervals.push_back(j);
     end
     env.wait_blocks(int'(s + 16 * 17 + 4 - env.fe.block_now()));
@@ -820,8 +867,9 @@ class sx_tb_test_mode_n_change extends sx_tb_mode_test;
   endfunction
 endclass
 
-// Slews applied exactly once. The full-rate channel takes three single
-// slews. The decimated channel, whose 32-chip epochs are two groups long,
+// Slews applied exactly once. Channel 3, behind three others in the round,
+// takes slews swept one cycle at a time across its context read, each seen by
+// exactly one visit. The full-rate channel 4 takes three single slews. The decimated channel, whose 32-chip epochs are two groups long,
 // takes one slew in each of two consecutive gaps between visits and then two
 // slews in one gap, which act once with the last word. Raw dumps resolve the
 // code phase to about one channel sample, so we also show that the
@@ -830,6 +878,9 @@ endclass
 class sx_tb_test_mode_slew extends sx_tb_mode_test;
   sx_tb_chan full;
   sx_tb_chan decim;
+  sx_tb_chan sweeper;
+  sx_tb_chan fillers[$];
+  int sweep_inside;
   sx_tb_chan slew_chan[$];
   int slew_index[$];
   bit slew_acts[$];
@@ -860,11 +911,24 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
     longint b;
     build(SigRandom);
     boot();
-    add_channel(0, 0, direct_spec(1'b0, 3, 64'h500_0000, random_freq()), full, 5);
+    add_fillers(fillers);
+    add_channel(0, 3, direct_spec(1'b0, 2, FastCodeRate, random_freq()), sweeper, 5);
+    add_channel(0, 4, direct_spec(1'b0, 3, 64'h500_0000, random_freq()), full, 5);
     add_channel(1, 0, direct_spec(1'b1, 2, 64'h400_0000, random_freq()), decim, 5);
+    foreach (fillers[k]) env.enable_channel(fillers[k]);
+    env.enable_channel(sweeper);
     env.enable_channel(full);
     env.enable_channel(decim);
-    env.wait_blocks(int'(decim.start_block - env.fe.block_now()) + 10);
+    env.wait_blocks(int'(decim.start_block - env.fe.block_now()) + 2);
+
+    // Slews across the context read of channel 3, one cycle apart
+    b = env.fe.block_now() + 1;
+    for (int delay = 20; delay <= 56; delay++) begin
+      bit [31:0] value = 32'(env.rng.below(32'hF_0000)) + 32'h1_0000;
+      visit_write(sweeper, PageSlew, env.rng.flip() ? value : -value, b, delay);
+      b += 6;
+      env.fe.wait_index(BlockSamples * b);
+    end
 
     b = env.fe.block_now() + 1;
     slew(full, 32'h0000_4000, b);
@@ -948,6 +1012,9 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
 
   virtual function bit reached();
     bit ok = slew_index.size() == 7 && flag_checks == 6 && sensitive == 6;
+    ok &= sweep_ok(
+        sweeper, "slew", sweep_inside
+    ) && sweep_inside >= 6 && resolved == pending.size();
     sx_tb_log::check("slews reached", ok, $sformatf(
                      "%0d slews taken, %0d flag checks, %0d with a visible effect",
                      slew_index.size(),

@@ -587,9 +587,10 @@ endclass
 // command seen only by the next visit marks the read, and the commands of
 // the 36 cycles after it meet the visit in the engine. Then fresh channels,
 // each in the same place in the round, are disabled at swept times around a
-// visit that dumps. Last, a decimated channel in the same place gets the
-// carrier sweep across the context read of its group visits. The delays are
-// plusargs, so a sweep can be widened.
+// visit that dumps, and one more is enabled at once after a disable inside
+// that visit, which must be busy. Last, a decimated channel in the same place
+// gets the carrier sweep across the context read of its group visits. The
+// delays are plusargs, so a sweep can be widened.
 class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
   int first_delay = 10;
   int last_delay = 70;
@@ -599,8 +600,11 @@ class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
   int disable_points = 12;
   int group_first = 16;
   int group_last = 64;
+  int racer_delay = 44;
+  longint racer_round;
   sx_tb_chan target;
   sx_tb_chan slow;
+  sx_tb_chan racer;
   sx_tb_chan fillers[$];
   sx_tb_chan leavers[$];
   int leaver_delay[$];
@@ -689,6 +693,33 @@ class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
       wait_drained(ch);
     end
 
+    // A disable inside the dump visit, then at once an enable, which is busy,
+    // and a structural write, which is refused, while the channel drains
+    begin
+      longint round;
+      int resp;
+      bit [31:0] start;
+      add_channel(0, 16, direct_spec(1'b0, 2, FastCodeRate, random_freq()), racer, 3);
+      env.enable_channel(racer);
+      round = dump_round(racer, racer.start_block + 5);
+      start = 32'(racer.start_block);
+      hold_until(0, round, racer_delay);
+      void'(env.admission.disable_chan(racer.abs));
+      env.bus[0].write(AddrChDisable, 32'(racer.rel), resp);
+      racer.mirror.disabled();
+      env.enable_channel(racer);
+      env.bus[0].wr(page_addr(racer.rel, PageStart), start + 32'd100, RespSlverr,
+                    "START while draining");
+      release_hold(0);
+      sx_tb_log::check("register write response", resp == RespOkay, $sformatf(
+                       "disable of %s: response %0d", racer.name, resp));
+      racer.disable_block = round + 1;
+      racer_round = round;
+      wait_drained(racer);
+      env.bus[0].rd_expect(page_addr(racer.rel, PageStart), start, "START after the drain");
+      env.page_write(racer, PageStart, start + 32'd200, 1'b0);
+    end
+
     // Carrier commands across the context read of the decimated channel,
     // which now visits after channels 0 to 2 in the rounds of its phase
     block = env.fe.block_now() + 1;
@@ -746,6 +777,23 @@ class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
     end
     sx_tb_log::check("disable outcome in delay order", ordered,
                      "a later disable stopped the dump visit that an earlier one let through");
+
+    // The busy enable above is only meaningful with the visit in flight
+    begin
+      sx_tb_record seen[$];
+      raw_dumps(racer, seen);
+      sx_tb_log::check("disable inside the visit",
+                       racer.expected.size() > 0 && seen.size() == racer.expected.size() &&
+                       racer.expected_block[$] == racer_round,
+                       $sformatf(
+                       "%s: %0d of %0d dumps, so the disable %0d cycles after block %0d missed the visit",
+                       racer.name,
+                       seen.size(),
+                       racer.expected.size(),
+                       racer_delay,
+                       racer_round
+                       ));
+    end
   endfunction
 
   virtual function bit reached();

@@ -224,7 +224,8 @@ mode_slew_once           slews applied once, their epoch invalid and the next
                          valid, two slews in consecutive gaps of a decimated
                          channel and two in one gap
 mode_admission           every enable outcome but over total against the model,
-                         busy while a rebalance holds a freed unit, cause 5
+                         busy while a rebalance holds freed units, also after
+                         the channel picked for the move is disabled, cause 5
 =======================  ========================================================
 
 A write that reaches a channel page while the channel's visit is being set up

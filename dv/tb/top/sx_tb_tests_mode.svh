@@ -1209,11 +1209,13 @@ endclass
 // full-rate ones. Over total cannot be reached through the ports, because the
 // lock needs the quotas to add up to 376 quarter units or less and the quota
 // is checked first. While client 1 rebalances after two disables in one
-// phase, its enables are busy and COST still holds the freed unit. The
-// model knows nothing of the rebalance, so those answers come from the
-// scheduler's rules, and the retry after the move is scored by the model.
+// phase, and a third disable of the channel picked for the move, its
+// enables are busy and COST still holds the freed units. The model knows
+// nothing of the rebalance, so those answers come from the scheduler's rules,
+// and the retry after the move is scored by the model.
 class sx_tb_test_mode_admission extends sx_tb_mode_test;
   int statuses[int];
+  sx_tb_chan mover;
   int busy_rebalancing;
   int cost_checks;
   sx_tb_chan zero[$];
@@ -1360,11 +1362,19 @@ class sx_tb_test_mode_admission extends sx_tb_mode_test;
     sx_tb_log::check("rebalance planned", env.moves == 1, $sformatf(
                      "the model plans %0d moves", env.moves));
 
-    // While the move runs: busy before over quota, the held unit in COST,
+    // The channel chosen for the move leaves before its switch, so the
+    // rebalancer drops the move and plans another from the fullest phase
+    foreach (one[k]) if (one[k].move_block.size() > 0 && one[k].disable_block < 0) mover = one[k];
+    sx_tb_log::check("rebalance planned", mover != null, "no channel of client 1 is moving");
+    if (mover != null) env.timed_disable(mover);
+    sx_tb_log::check("rebalance planned again", env.moves == 2, $sformatf(
+                     "the model plans %0d moves", env.moves));
+
+    // While the move runs: busy before over quota, both held units in COST,
     // and client 0 going ahead
     busy_enable(one[10]);
     busy_enable(one[11]);
-    check_cost(1, 1);
+    check_cost(1, 2);
     restart(zero[5]);
     scored_enable(zero[5]);
     scored_enable(zero[6]);

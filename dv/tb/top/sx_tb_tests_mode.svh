@@ -15,6 +15,7 @@ endclass
 
 class sx_tb_mode_test extends sx_tb_test;
   sx_tb_mode_pending pending[$];
+  int second_records;
   int resolved;
   int ambiguous;
 
@@ -336,6 +337,25 @@ class sx_tb_mode_test extends sx_tb_test;
     return 1'b1;
   endfunction
 
+  // The data-arm records of pilot dumps at N = 4, which the comparison
+  // leaves out once a client's records may skip
+  function void check_second_records(sx_tb_chan ch);
+    int next = 0;
+    foreach (ch.matched[k]) begin
+      sx_ref_dump want = ch.expected[ch.matched[k]];
+      bit [RecordW-1:0] got = '0;
+      if (!want.has_second_record()) continue;
+      if (next < ch.observed_second.size()) got = ch.observed_second[next].data;
+      next++;
+      sx_tb_log::check("raw dump data arm", got == want.raw_second_record(chan_t'(ch.rel)),
+                       $sformatf("%s dump %0d: second record differs from the model", ch.name, k));
+    end
+    sx_tb_log::check(
+        "raw dump data arm", next == ch.observed_second.size(), $sformatf(
+        "%s: %0d second records, %0d expected", ch.name, ch.observed_second.size(), next));
+    second_records += next;
+  endfunction
+
   function bit no_gap_flags(int client);
     int flagged = 0;
     foreach (env.ring[client].records[k]) if (env.ring[client].records[k].gap()) flagged++;
@@ -436,6 +456,9 @@ class sx_tb_mode_test extends sx_tb_test;
     env.compare();
     for (int c = 0; c < 2; c++) begin
       if (env.drop_tolerant[c]) void'(no_gap_flags(c));
+    end
+    foreach (env.chans[k]) begin
+      if (env.drop_tolerant[env.chans[k].client]) check_second_records(env.chans[k]);
     end
     $display("  compared %0d dumps (%0d valid), %0d open writes decided, %0d ambiguous",
              env.dumps_compared, env.dumps_valid, resolved, ambiguous);
@@ -1073,23 +1096,24 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
   endfunction
 endclass
 
-// Every live field of the channel page on a full-rate and a decimated
-// channel, each written in the middle of a block whose visit closes the last
-// epoch of a coherent interval. With a code rate of 1/64 chip per raw sample
-// the 32-chip epochs are eight blocks long and epoch e closes on the last
-// sample of block s + 8e + 7, which for the decimated channel is also a
-// round of its phase. The model decides
-// every raw dump and tracking record, and we show for each write that the
-// client would see a difference had it taken effect one visit later.
+// Every live field of the channel page on a full-rate, a decimated and a
+// full-rate pilot channel, each written in the middle of a block whose visit
+// closes the last epoch of a coherent interval. With a code rate of 1/64 chip
+// per raw sample the 32-chip epochs are eight blocks long and epoch e closes
+// on the last sample of block s + 8e + 7, which for the decimated channel is
+// also a round of its phase. The model decides every raw dump and tracking
+// record, and we show for each write that the client would see a difference
+// had it taken effect one visit later.
 class sx_tb_test_mode_live extends sx_tb_mode_test;
   sx_tb_chan full;
   sx_tb_chan decim;
+  sx_tb_chan pilot;
   sx_tb_chan written_chan[$];
   int written_index[$];
   bit written_visible[$];
   int sensitive;
   int expected_sensitive;
-  int tracking_seen[2];
+  int tracking_seen[3];
 
   function new(sx_tb_vifs vifs, longint seed, string name);
     super.new(vifs, seed, name);
@@ -1097,21 +1121,26 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
 
   virtual task run();
     bit [7:0] offsets[$];
-    bit [31:0] values[2][$];
+    bit [31:0] values[3][$];
     bit visible[$];
-    sx_tb_chan pair[2];
+    sx_tb_chan trio[3];
+    sx_tb_chan_spec pilot_spec;
     build(SigRandom);
     boot();
+    pilot_spec = direct_spec(1'b0, 2, 64'h400_0000, random_freq(), 2);
+    pilot_spec.boc = 1'b1;
+    pilot_spec.pilot = 1'b1;
+    pilot_spec.with_data_code = 1'b1;
     add_channel(0, 0, direct_spec(1'b0, 2, 64'h400_0000, random_freq(), 2), full, 5);
     add_channel(1, 0, direct_spec(1'b1, 2, 64'h400_0000, random_freq(), 2), decim, 5);
-    tracking_on(full);
-    tracking_on(decim);
-    env.enable_channel(full);
-    env.enable_channel(decim);
-    pair = '{full, decim};
+    add_channel(0, 1, pilot_spec, pilot, 5);
+    trio = '{full, decim, pilot};
+    foreach (trio[c]) tracking_on(trio[c]);
+    foreach (trio[c]) env.enable_channel(trio[c]);
 
-    // Field changes in order; the code rate comes last because it moves the epochs
-    for (int c = 0; c < 2; c++) begin
+    // Field changes in order; the code rate comes last because it moves the
+    // epochs. The pilot channel reaches N = 4, where a dump takes two records.
+    for (int c = 0; c < 3; c++) begin
       longint freq = random_freq();
       loop_word_t off = loop_word_t'(sx_tb_trk_test::loop_word(1'b0, 1'b0, 1'b0, 4, 0));
       loop_word_t on = off;
@@ -1119,7 +1148,7 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
       values[c] = '{
           freq[31:0],
           {16'h0, freq[47:32]},
-          32'h3A00_0000 - 32'(c) * 32'h7100_0000,
+          32'h3A00_0000 - 32'(c % 2) * 32'h7100_0000,
           32'd3 | (32'd2 << 3) | (32'h1 << 8),
           32'd3 | (32'd2 << 3),
           32'd3 | (32'd2 << 3) | (32'h1 << 8),
@@ -1146,14 +1175,17 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
     visible = '{0, 1, 1, 1, 1, 1, 1, 1, 1, 0, 1};
 
     foreach (offsets[k]) begin
-      longint block[2];
-      for (int c = 0; c < 2; c++) block[c] = pair[c].start_block + 16 * (k + 1) + 15;
-      for (int step = 0; step < 2; step++) begin
-        int c = (block[0] <= block[1]) ? step : 1 - step;
+      longint block[3];
+      int order[$];
+      for (int c = 0; c < 3; c++) block[c] = trio[c].start_block + 16 * (k + 1) + 15;
+      order = '{0, 1, 2};
+      order.sort() with (block[item]);
+      foreach (order[j]) begin
+        int c = order[j];
         int index;
-        block_write(pair[c], offsets[k], values[c][k], block[c], index);
+        block_write(trio[c], offsets[k], values[c][k], block[c], index);
         if (index < 0) continue;
-        written_chan.push_back(pair[c]);
+        written_chan.push_back(trio[c]);
         written_index.push_back(index);
         written_visible.push_back(visible[k]);
       end
@@ -1163,6 +1195,8 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
         full, '{PageTrack, PageLoop, PageLoopBw, PageFreqLo, PageFreqHi, PageRate, PageCodeRate});
     check_readback(
         decim, '{PageTrack, PageLoop, PageLoopBw, PageFreqLo, PageFreqHi, PageRate, PageCodeRate});
+    check_readback(
+        pilot, '{PageTrack, PageLoop, PageLoopBw, PageFreqLo, PageFreqHi, PageRate, PageCodeRate});
     finish_mode();
   endtask
 
@@ -1170,6 +1204,7 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
     longint last_block = env.fe.block_now() - 1;
     tracking_seen[0] = check_tracking(full);
     tracking_seen[1] = check_tracking(decim);
+    tracking_seen[2] = check_tracking(pilot);
     foreach (written_index[k]) begin
       sx_tb_chan ch = written_chan[k];
       int index = written_index[k];
@@ -1189,15 +1224,16 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
   endfunction
 
   virtual function bit reached();
-    bit ok = written_index.size() == 22 && sensitive == expected_sensitive &&
-        tracking_seen[0] > 0 && tracking_seen[1] > 0;
+    bit ok = written_index.size() == 33 && sensitive == expected_sensitive && second_records > 0 &&
+        tracking_seen[0] > 0 && tracking_seen[1] > 0 && tracking_seen[2] > 0;
     sx_tb_log::check("live fields reached", ok, $sformatf(
-                     "%0d writes taken, %0d of %0d change what one visit later would show, tracking records %0d and %0d",
+                     "%0d writes taken, %0d of %0d change what one visit later would show, tracking records %0d, %0d and %0d",
                      written_index.size(),
                      sensitive,
                      expected_sensitive,
                      tracking_seen[0],
-                     tracking_seen[1]
+                     tracking_seen[1],
+                     tracking_seen[2]
                      ));
     return ok;
   endfunction

@@ -940,7 +940,8 @@ endclass
 
 // Slews applied exactly once. Channel 3, behind three others in the round,
 // takes slews swept one cycle at a time across its context read, each seen by
-// exactly one visit. The full-rate channel 4 takes three single slews. The decimated channel, whose 32-chip epochs are two groups long,
+// exactly one visit. The full-rate channel 4 takes a slew before its enable,
+// which the first visit must not apply, and three single slews. The decimated channel, whose 32-chip epochs are two groups long,
 // takes one slew in each of two consecutive gaps between visits and then two
 // slews in one gap, which act once with the last word. Raw dumps resolve the
 // code phase to about one channel sample, so we also show that the
@@ -952,6 +953,7 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
   sx_tb_chan sweeper;
   sx_tb_chan fillers[$];
   int sweep_inside;
+  bit early_slew_visible;
   sx_tb_chan slew_chan[$];
   int slew_index[$];
   bit slew_acts[$];
@@ -986,6 +988,8 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
     add_channel(0, 3, direct_spec(1'b0, 2, FastCodeRate, random_freq()), sweeper, 5);
     add_channel(0, 4, direct_spec(1'b0, 3, 64'h500_0000, random_freq()), full, 5);
     add_channel(1, 0, direct_spec(1'b1, 2, 64'h400_0000, random_freq()), decim, 5);
+    // A slew written before the enable is consumed by the first visit unused
+    env.page_write(full, PageSlew, 32'h0008_2000, 1'b1);
     foreach (fillers[k]) env.enable_channel(fillers[k]);
     env.enable_channel(sweeper);
     env.enable_channel(full);
@@ -1023,6 +1027,22 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
   // epoch after the invalid ones is valid
   virtual function void after_predict();
     longint last_block = env.fe.block_now() - 1;
+
+    // Applied at the channel's first computing visit, the slew written
+    // before the enable would show
+    begin
+      bit [RecordW-1:0] base [$];
+      bit [RecordW-1:0] other[$];
+      sig_now(full, last_block, base);
+      full.live_offset.push_front(PageSlew);
+      full.live_data.push_front(32'h0008_2000);
+      full.live_block.push_front(full.start_block);
+      sig_now(full, last_block, other);
+      void'(full.live_offset.pop_front());
+      void'(full.live_data.pop_front());
+      void'(full.live_block.pop_front());
+      early_slew_visible = other != base;
+    end
     foreach (slew_index[k]) begin
       sx_tb_chan ch = slew_chan[k];
       int index = slew_index[k];
@@ -1082,7 +1102,7 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
   endfunction
 
   virtual function bit reached();
-    bit ok = slew_index.size() == 7 && flag_checks == 6 && sensitive == 6;
+    bit ok = slew_index.size() == 7 && flag_checks == 6 && sensitive == 6 && early_slew_visible;
     ok &= sweep_ok(
         sweeper, "slew", sweep_inside
     ) && sweep_inside >= 6 && resolved == pending.size();

@@ -217,12 +217,13 @@ mode_reconfig_in_engine  a carrier command swept one cycle at a time across the
                          context read of its channel, a refused structural
                          write after each, and disables swept around a visit
                          that dumps
-mode_live_fields         every live register of the page on a full-rate and a
-                         decimated channel, each seen by the first visit after
-                         it
+mode_live_fields         every live register of the page on a full-rate, a
+                         decimated and a pilot channel, each seen by the first
+                         visit after it, with N = 4 data-arm records
 mode_slew_once           slews applied once, their epoch invalid and the next
-                         valid, two slews in consecutive gaps of a decimated
-                         channel and two in one gap
+                         valid, slews swept across the context read, two in
+                         consecutive gaps of a decimated channel and two in
+                         one gap, and one before the enable left unapplied
 mode_admission           every enable outcome but over total against the model,
                          busy while a rebalance holds freed units, also after
                          the channel picked for the move is disabled, cause 5

@@ -1,5 +1,4 @@
-// Mode-change tests: live and structural writes around a channel's visit,
-// changes of N, slews and admission outcomes
+// Mode-change tests: page writes around a visit, N, slews and admission
 
 // A live write that met the channel's visit. It is seen by the visit of its
 // round when it completed before that visit's context read, and by the next

@@ -417,6 +417,66 @@ class sx_tb_mode_test extends sx_tb_test;
                        w.sum_i[4],
                        w.sum_q[4]
                        ));
+
+      // Discriminator results of the interval, from the fixed-point definition
+      begin
+        sx_ref_disc_fixed_t fx = sx_ref_disc::fixed(
+            w.sum_i,
+            w.sum_q,
+            w.taps_n,
+            int'(w.last.trk.loop.eps),
+            w.last.trk.pilot,
+            w.prev_ok,
+            w.prev_i,
+            w.prev_q
+        );
+        bit same = int'(d[26:23]) == fx.code_case && int'($signed(
+            d[207:192]
+        )) == fx.code_err && int'($signed(
+            d[223:208]
+        )) == fx.phase_err && d[27] == w.prev_ok && int'($signed(
+            d[239:224]
+        )) == fx.freq_err && longint'(d[287:256]) == fx.peak_env && d[28] == w.first &&
+            longint'($signed(
+            d[159:128]
+        )) == w.sum_i[DataArm] && longint'($signed(
+            d[191:160]
+        )) == w.sum_q[DataArm];
+        sx_tb_log::check("tracking record results", same, $sformatf(
+                         "%s tracking record %0d (epoch %0d): case %0d code %0d phase %0d freq %0d valid %0d peak %0d first %0d data %0d,%0d; model case %0d code %0d phase %0d freq %0d valid %0d peak %0d first %0d data %0d,%0d",
+                         ch.name,
+                         k,
+                         longint'(d[63:32]),
+                         d[26:23],
+                         $signed(
+                             d[207:192]
+                         ),
+                         $signed(
+                             d[223:208]
+                         ),
+                         $signed(
+                             d[239:224]
+                         ),
+                         d[27],
+                         d[287:256],
+                         d[28],
+                         $signed(
+                             d[159:128]
+                         ),
+                         $signed(
+                             d[191:160]
+                         ),
+                         fx.code_case,
+                         fx.code_err,
+                         fx.phase_err,
+                         fx.freq_err,
+                         w.prev_ok,
+                         fx.peak_env,
+                         w.first,
+                         w.sum_i[DataArm],
+                         w.sum_q[DataArm]
+                         ));
+      end
     end
     sx_tb_log::check(
         "tracking record count", got.size() >= required && got.size() <= want.size(), $sformatf(

@@ -1223,7 +1223,9 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
       longint freq = random_freq();
       loop_word_t off = loop_word_t'(sx_tb_trk_test::loop_word(1'b0, 1'b0, 1'b0, 4, 0));
       loop_word_t on = off;
+      loop_word_t wide = off;
       off.trk_rec = 1'b0;
+      wide.eps = 6'd48;
       values[c] = '{
           freq[31:0],
           {16'h0, freq[47:32]},
@@ -1233,6 +1235,7 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
           32'd3 | (32'd2 << 3) | (32'h1 << 8),
           32'(off),
           32'(on),
+          32'(wide),
           32'd4 | (32'd3 << 3) | (32'h1 << 8),
           32'h0A12_3456,
           32'h500_0000 + 32'(c) * 32'd9001
@@ -1247,11 +1250,15 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
         PageTrack,
         PageLoop,
         PageLoop,
+        PageLoop,
         PageTrack,
         PageLoopBw,
         PageCodeRate
     };
-    visible = '{0, 1, 1, 1, 1, 1, 1, 1, 1, 0, 1};
+
+    // The FREQ_LO word waits for FREQ_HI, ε shows only where it moves a case
+    // decision, and LOOP_BW has no effect in open loop
+    visible = '{0, 1, 1, 1, 1, 1, 1, 1, 0, 1, 0, 1};
 
     foreach (offsets[k]) begin
       longint block[3];
@@ -1303,7 +1310,7 @@ class sx_tb_test_mode_live extends sx_tb_mode_test;
   endfunction
 
   virtual function bit reached();
-    bit ok = written_index.size() == 33 && sensitive == expected_sensitive && second_records > 0 &&
+    bit ok = written_index.size() == 36 && sensitive == expected_sensitive && second_records > 0 &&
         tracking_seen[0] > 0 && tracking_seen[1] > 0 && tracking_seen[2] > 0;
     sx_tb_log::check("live fields reached", ok, $sformatf(
                      "%0d writes taken, %0d of %0d change what one visit later would show, tracking records %0d, %0d and %0d",

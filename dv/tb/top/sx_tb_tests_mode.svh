@@ -674,15 +674,15 @@ endclass
 // gets the carrier sweep across the context read of its group visits. The
 // delays are plusargs, so a sweep can be widened.
 class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
-  int first_delay = 10;
-  int last_delay = 70;
+  int first_delay = 0;
+  int last_delay = 80;
   int step = 1;
   int disable_first = -20;
   int disable_last = 90;
   int disable_points = 12;
-  int group_first = 16;
-  int group_last = 64;
-  int racer_delay = 44;
+  int group_first = 10;
+  int group_last = 70;
+  int racer_delay = -1;
   longint racer_round;
   sx_tb_chan target;
   sx_tb_chan slow;
@@ -773,7 +773,21 @@ class sx_tb_test_mode_reconfig extends sx_tb_mode_test;
       leaver_delay.push_back(delay);
       leaver_round.push_back(round);
       wait_drained(ch);
+
+      // The first disable that let epoch 1 through times the disable and
+      // enable below, so that pair falls early in the visit
+      repeat (2000) @(posedge vifs.ctl.clk);
+      env.poll(0);
+      if (racer_delay < 0) begin
+        foreach (env.ring[0].records[r]) begin
+          sx_tb_record rec = env.ring[0].records[r];
+          if (rec.kind() == RecRawDump && rec.chan() == ch.rel && rec.epoch() == 1) begin
+            racer_delay = delay;
+          end
+        end
+      end
     end
+    if (racer_delay < 0) racer_delay = disable_last;
 
     // A disable inside the dump visit, then at once an enable, which is busy,
     // and a structural write, which is refused, while the channel drains
@@ -1057,7 +1071,7 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
 
     // Slews across the context read of channel 3, one cycle apart
     b = env.fe.block_now() + 1;
-    for (int delay = 20; delay <= 56; delay++) begin
+    for (int delay = 10; delay <= 60; delay++) begin
       bit [31:0] value = 32'(env.rng.below(32'hF_0000)) + 32'h1_0000;
       visit_write(sweeper, PageSlew, env.rng.flip() ? value : -value, b, delay);
       b += 6;

@@ -221,9 +221,11 @@ mode_live_fields         every live register of the page on a full-rate, a
                          decimated and a pilot channel, each seen by the first
                          visit after it, with N = 4 data-arm records
 mode_slew_once           slews applied once, their epoch invalid and the next
-                         valid, slews swept across the context read, two in
-                         consecutive gaps of a decimated channel and two in
-                         one gap, and one before the enable left unapplied
+                         valid, slews swept across the context read, alone and
+                         right after a carrier command in the same context
+                         word, two in consecutive gaps of a decimated channel
+                         and two in one gap, and one before the enable left
+                         unapplied
 mode_admission           every enable outcome but over total against the model,
                          busy while a rebalance holds freed units, also after
                          the channel picked for the move is disabled, cause 5
@@ -237,7 +239,10 @@ channel twice, once with the write seen by the visit of its round and once
 with it seen by the next visit, up to the next open write, and the raw dumps
 that arrived must equal one of the two. The outcome is then fixed, and the
 whole run is compared as usual. A write that matches neither, such as a
-carrier command that is lost or applied twice, fails the test.
+carrier command that is lost or applied twice, fails the test. Two open
+writes of one round, such as a carrier command and the slew written right
+after it, are tried in all four combinations, and the slew must not be seen
+by an earlier visit than the command.
 
 In ``mode_reconfig_in_engine`` the channel's context is read a few dozen
 cycles after the front-end edge that completes its block. The sweep must

@@ -6,6 +6,7 @@
 // decide between them.
 class sx_tb_mode_pending;
   sx_tb_chan ch;
+  string kind;
   int index;
   longint block;
   int delay;
@@ -101,7 +102,7 @@ class sx_tb_mode_test extends sx_tb_test;
 
   // A live write delay cycles after block is complete, with both outcomes open
   task visit_write(sx_tb_chan ch, bit [7:0] offset, bit [31:0] data, longint block, int delay,
-                   bit keep_hold = 1'b0);
+                   bit keep_hold = 1'b0, string kind = "");
     int index;
     longint issued;
     hold_until(ch.client, block, delay);
@@ -122,6 +123,7 @@ class sx_tb_mode_test extends sx_tb_test;
       p.index = index;
       p.block = block;
       p.delay = delay;
+      p.kind = kind;
       pending.push_back(p);
     end
   endtask
@@ -211,7 +213,9 @@ class sx_tb_mode_test extends sx_tb_test;
   endfunction
 
   // Each open write is tried at its own round and at the next one, and the
-  // dumps up to the next open write pick the outcome
+  // dumps up to the next open write pick the outcome. Open writes of one
+  // round are tried in every combination, preferring those in which a later
+  // write is seen no earlier than the one before it.
   function void resolve_chan(sx_tb_chan ch, longint last_block);
     sx_ref_channel model;
     bit applied[$];
@@ -219,53 +223,81 @@ class sx_tb_mode_test extends sx_tb_test;
     sx_tb_mode_pending mine[$];
     sx_ref_dump dumps[$];
     longint next_round = ch.enable_block + 1;
+    int first = 0;
     foreach (pending[k]) if (pending[k].ch == ch) mine.push_back(pending[k]);
     if (mine.size() == 0) return;
     model = fresh_model(ch);
     foreach (ch.live_block[i]) applied.push_back(1'b0);
     raw_dumps(ch, seen);
-    foreach (mine[k]) begin
-      sx_tb_mode_pending p = mine[k];
-      longint limit = (k + 1 < mine.size()) ? mine[k+1].block - 1 : last_block;
-      bit match[2];
-      int compared[2];
-      run_rounds(ch, model, applied, next_round, p.block - 1, dumps);
-      next_round = p.block;
-      for (int choice = 0; choice < 2; choice++) begin
+    while (first < mine.size()) begin
+      int last = first;
+      int count;
+      longint block = mine[first].block;
+      longint limit;
+      int chosen = -1;
+      bit chosen_ordered = 1'b0;
+      int match_count = 0;
+      int compared = 0;
+      while (last + 1 < mine.size() && mine[last+1].block == block) last++;
+      count = last - first + 1;
+      limit = (last + 1 < mine.size()) ? mine[last+1].block - 1 : last_block;
+      run_rounds(ch, model, applied, next_round, block - 1, dumps);
+      next_round = block;
+      for (int combo = 0; combo < (1 << count); combo++) begin
         sx_ref_channel trial = clone(model);
         bit trial_applied[$] = applied;
         sx_ref_dump trial_dumps[$];
-        ch.live_block[p.index] = p.block + choice;
-        run_rounds(ch, trial, trial_applied, p.block, limit, trial_dumps);
-        match[choice] = 1'b1;
-        compared[choice] = 0;
+        bit match = 1'b1;
+        bit ordered = 1'b1;
+        for (int i = 0; i < count; i++) begin
+          ch.live_block[mine[first+i].index] = block + combo[i];
+          if (i > 0 && combo[i] < combo[i-1]) ordered = 1'b0;
+        end
+        run_rounds(ch, trial, trial_applied, block, limit, trial_dumps);
+        compared = 0;
         foreach (trial_dumps[j]) begin
           int at = dumps.size() + j;
           if (at >= seen.size()) break;
-          compared[choice]++;
+          compared++;
           if (seen[at].data != trial_dumps[j].raw_record(1'b0, 1'b0, chan_t'(ch.rel))) begin
-            match[choice] = 1'b0;
+            match = 1'b0;
           end
         end
+        if (!match) continue;
+        match_count++;
+        if (chosen < 0 || (ordered && !chosen_ordered)) begin
+          chosen = combo;
+          chosen_ordered = ordered;
+        end
       end
-      sx_tb_log::check("write outcome decided", compared[0] > 0, $sformatf(
+      sx_tb_log::check("write outcome decided", compared > 0, $sformatf(
                        "%s page 0x%02h after block %0d: no dump to decide by",
                        ch.name,
-                       ch.live_offset[p.index],
-                       p.block
+                       ch.live_offset[mine[first].index],
+                       block
                        ));
-      if (match[0] && match[1]) ambiguous++;
-      p.outcome = match[0] ? 0 : (match[1] ? 1 : 2);
-      sx_tb_log::check("write seen by one visit", p.outcome < 2, $sformatf(
+      if (match_count > 1) ambiguous++;
+      sx_tb_log::check("writes seen in arrival order", chosen < 0 || chosen_ordered, $sformatf(
+                       "%s: writes %0d cycles after block %0d are seen by visits out of their order",
+                       ch.name,
+                       mine[first].delay,
+                       block
+                       ));
+      sx_tb_log::check("write seen by one visit", chosen >= 0, $sformatf(
                        "%s page 0x%02h = 0x%08h, %0d cycles after block %0d: the dumps match neither the visit of that round nor the next",
                        ch.name,
-                       ch.live_offset[p.index],
-                       ch.live_data[p.index],
-                       p.delay,
-                       p.block
+                       ch.live_offset[mine[first].index],
+                       ch.live_data[mine[first].index],
+                       mine[first].delay,
+                       block
                        ));
-      if (p.outcome < 2) resolved++;
-      ch.live_block[p.index] = p.block + (p.outcome == 1 ? 1 : 0);
+      for (int i = 0; i < count; i++) begin
+        sx_tb_mode_pending p = mine[first+i];
+        p.outcome = chosen < 0 ? 2 : chosen[i];
+        if (chosen >= 0) resolved++;
+        ch.live_block[p.index] = block + (p.outcome == 1 ? 1 : 0);
+      end
+      first = last + 1;
     end
   endfunction
 
@@ -287,17 +319,42 @@ class sx_tb_mode_test extends sx_tb_test;
   // The open writes of one channel in delay order switch from the visit of
   // their round to the next visit at most once. Those of the 36 cycles after
   // the switch met the visit in the engine.
-  function bit sweep_ok(sx_tb_chan ch, string what, output int in_visit);
+  function bit sweep_ok(sx_tb_chan ch, string what, output int in_visit, input string kind = "");
     sx_tb_mode_pending mine[$];
     int first_late;
     int late = 0;
     bit ordered;
-    foreach (pending[k]) if (pending[k].ch == ch) mine.push_back(pending[k]);
-    ordered  = monotonic(mine, first_late);
+    foreach (pending[k]) begin
+      if (pending[k].ch == ch && pending[k].kind == kind) mine.push_back(pending[k]);
+    end
+    // Each register on its own, because of two writes at one delay the
+    // second completes later and can meet the next visit alone
+    ordered = 1'b1;
     in_visit = 0;
-    foreach (mine[k]) begin
-      if (mine[k].outcome == 1) late++;
-      if (mine[k].outcome == 1 && mine[k].delay < first_late + 36) in_visit++;
+    first_late = -1;
+    for (int offset = 0; offset < 256; offset += 4) begin
+      sx_tb_mode_pending same[$];
+      int late_here;
+      foreach (mine[k]) if (ch.live_offset[mine[k].index] == offset) same.push_back(mine[k]);
+      if (same.size() == 0) continue;
+      ordered &= monotonic(same, late_here);
+      if (late_here >= 0 && (first_late < 0 || late_here < first_late)) first_late = late_here;
+      foreach (same[k]) begin
+        if (same[k].outcome == 1) late++;
+        if (same[k].outcome == 1 && same[k].delay < late_here + 36) in_visit++;
+      end
+    end
+    if (!ordered) begin
+      string list = "";
+      foreach (mine[k]) begin
+        list = {
+          list,
+          $sformatf(
+              " %0d:0x%02h:%0d", mine[k].delay, ch.live_offset[mine[k].index], mine[k].outcome
+          )
+        };
+      end
+      sx_tb_log::info($sformatf("%s %s outcomes (delay:offset:visit):%s", ch.name, what, list));
     end
     sx_tb_log::check("write outcome in delay order", ordered, $sformatf(
                      "%s: a later %s was seen by an earlier visit than one before it", ch.name, what
@@ -1013,7 +1070,8 @@ endclass
 
 // Slews applied exactly once. Channel 3, behind three others in the round,
 // takes slews swept one cycle at a time across its context read, each seen by
-// exactly one visit. The full-rate channel 4 takes a slew before its enable,
+// exactly one visit, and then carrier commands each followed at once by a
+// slew, which share one context word. The full-rate channel 4 takes a slew before its enable,
 // which the first visit must not apply, and three single slews. The decimated channel, whose 32-chip epochs are two groups long,
 // takes one slew in each of two consecutive gaps between visits and then two
 // slews in one gap, which act once with the last word. Raw dumps resolve the
@@ -1026,6 +1084,7 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
   sx_tb_chan sweeper;
   sx_tb_chan fillers[$];
   int sweep_inside;
+  int pair_inside;
   bit early_slew_visible;
   sx_tb_chan slew_chan[$];
   int slew_index[$];
@@ -1076,6 +1135,29 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
       visit_write(sweeper, PageSlew, env.rng.flip() ? value : -value, b, delay);
       b += 6;
       env.fe.wait_index(BlockSamples * b);
+    end
+
+    // A carrier command and a slew back to back, two read-modify-writes of
+    // one context word, across the same read
+    for (int delay = 0; delay <= 50; delay += 2) begin
+      bit [31:0] value = 32'(env.rng.below(32'hF_0000)) + 32'h1_0000;
+      longint freq = random_freq();
+      int index;
+      env.fe.wait_index(BlockSamples * b + 96);
+      live_write(sweeper, PageFreqLo, freq[31:0], b, index);
+      visit_write(sweeper, PageFreqHi, {16'h0, freq[47:32]}, b, delay, 1'b1, "pair");
+      live_write(sweeper, PageSlew, env.rng.flip() ? value : -value, b, index);
+      release_hold(0);
+      if (index >= 0) begin
+        sx_tb_mode_pending p = new();
+        p.ch = sweeper;
+        p.index = index;
+        p.block = b;
+        p.delay = delay;
+        p.kind = "pair";
+        pending.push_back(p);
+      end
+      b += 6;
     end
 
     b = env.fe.block_now() + 1;
@@ -1176,9 +1258,9 @@ class sx_tb_test_mode_slew extends sx_tb_mode_test;
 
   virtual function bit reached();
     bit ok = slew_index.size() == 7 && flag_checks == 6 && sensitive == 6 && early_slew_visible;
-    ok &= sweep_ok(
-        sweeper, "slew", sweep_inside
-    ) && sweep_inside >= 6 && resolved == pending.size();
+    ok &= sweep_ok(sweeper, "slew", sweep_inside) && sweep_inside >= 6;
+    ok &= sweep_ok(sweeper, "carrier command and slew", pair_inside, "pair") && pair_inside >= 6;
+    ok &= resolved == pending.size();
     sx_tb_log::check("slews reached", ok, $sformatf(
                      "%0d slews taken, %0d flag checks, %0d with a visible effect",
                      slew_index.size(),

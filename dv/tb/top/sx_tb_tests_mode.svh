@@ -327,8 +327,8 @@ class sx_tb_mode_test extends sx_tb_test;
     foreach (pending[k]) begin
       if (pending[k].ch == ch && pending[k].kind == kind) mine.push_back(pending[k]);
     end
-    // Each register on its own, because of two writes at one delay the
-    // second completes later and can meet the next visit alone
+    // Each register is checked on its own. Of two writes at one delay the
+    // second completes later and can meet the next visit alone.
     ordered = 1'b1;
     in_visit = 0;
     first_late = -1;

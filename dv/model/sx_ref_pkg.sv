@@ -168,11 +168,11 @@ package sx_ref_pkg;
       rec[63:32] = d.epoch;
       rec[79:64] = d.skipped;
       for (int k = 0; k <= 2 * n; k++) begin
-        rec[80+48*k+:24] = d.corr[4-n+k].i;
+        rec[80+48*k+:24]  = d.corr[4-n+k].i;
         rec[104+48*k+:24] = d.corr[4-n+k].q;
       end
       if (d.trk.pilot && n < 4) begin
-        rec[80+48*(2*n+1)+:24] = d.corr[DataArm].i;
+        rec[80+48*(2*n+1)+:24]  = d.corr[DataArm].i;
         rec[104+48*(2*n+1)+:24] = d.corr[DataArm].q;
       end
       return rec;
@@ -226,6 +226,75 @@ package sx_ref_pkg;
       rec[63:32] = count;
       rec[103:64] = index;
       return rec;
+    endfunction
+  endclass
+
+  // Measurement tick of one client. Tick k falls on raw sample start + k period.
+  class sx_ref_tick;
+    longint start;
+    longint period;
+
+    function new(longint tick_start, longint tick_period);
+      start  = tick_start;
+      period = tick_period;
+    endfunction
+
+    function longint index(longint k);
+      return start + k * period;
+    endfunction
+
+    function longint block(longint k);
+      return floor_div(index(k), BlockSamples);
+    endfunction
+
+    // First tick whose block has not been posted when the enable lands
+    function longint first_number(longint last_posted_block);
+      longint k = 0;
+      while (block(k) <= last_posted_block) k++;
+      return k;
+    endfunction
+
+    // Tick inside the raw samples of blocks b0 to b1, with its offset from
+    // the first of them; -1 when there is none
+    function longint number_in(longint b0, longint b1, longint first, output int offset);
+      longint k;
+      offset = 0;
+      if (period <= 0) return -1;
+      k = floor_div(b0 * BlockSamples - start + period - 1, period);
+      if (k < first) k = first;
+      if (index(k) >= (b1 + 1) * BlockSamples) return -1;
+      offset = int'(index(k) - b0 * BlockSamples);
+      return k;
+    endfunction
+
+    // Type 1 record of one channel
+    static function bit [RecordW-1:0] record(tick_latch_t latch, gen_t gen, chan_t rel_chan,
+                                             longint number, longint tick_index, bit gap);
+      bit [RecordW-1:0] rec;
+      rec = '0;
+      rec[3:0] = RecTick;
+      rec[4] = gap;
+      rec[5] = latch.invalid;
+      rec[18:12] = rel_chan;
+      rec[22:19] = gen;
+      rec[63:32] = number[31:0];
+      rec[103:64] = tick_index[39:0];
+      rec[141:128] = latch.code_chip;
+      rec[191:160] = latch.code_frac;
+      rec[203:192] = latch.sec_index;
+      rec[255:224] = latch.epoch;
+      rec[287:256] = latch.carr_phase;
+      rec[335:288] = latch.carr_freq;
+      return rec;
+    endfunction
+
+    // Bits that an invalid latch still defines: type, flags, channel,
+    // generation, number and sample index
+    static function bit [RecordW-1:0] header_mask();
+      bit [RecordW-1:0] mask;
+      mask = '0;
+      mask[103:0] = '1;
+      return mask;
     endfunction
   endclass
 

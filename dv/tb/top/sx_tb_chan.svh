@@ -34,6 +34,13 @@ class sx_tb_chan;
   longint short_block[$];
   longint disable_block = -1;
 
+  // Sample index as the enable write starts and once its status is read,
+  // and sample index and core cycle as the disable write starts
+  longint enable_index = -1;
+  longint enable_done_index = -1;
+  longint disable_index = -1;
+  longint disable_cycle = -1;
+
   // Prediction: dumps, the round block that closed each, the last raw
   // sample index of each epoch (-1 when not derived) and whether it must
   // have arrived by the end of the run
@@ -44,6 +51,11 @@ class sx_tb_chan;
   int short_visits;
   int boundary_first;
   int boundary_last;
+
+  // Prediction of the tick latch by tick number: the visit whose samples
+  // hold the tick and the round block of that visit
+  sx_ref_result tick_result[longint];
+  longint tick_block[longint];
 
   sx_tb_record observed[$];
   sx_tb_record observed_second[$];
@@ -80,6 +92,8 @@ class sx_tb_chan;
     short_visits = 0;
     boundary_first = 0;
     boundary_last = 0;
+    tick_result.delete();
+    tick_block.delete();
   endfunction
 endclass
 

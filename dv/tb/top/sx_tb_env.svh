@@ -32,6 +32,8 @@ class sx_tb_env;
   sx_sat sats[$];
   int code_next[2];
   sx_tb_event_expect events[$];
+  sx_tb_tick_plan tick_plan[2];
+  longint tick_settled_block = -1;
 
   // Sample ranges that a gap may have taken, as first index and count, and
   // blocks voided by a front-end restart
@@ -90,6 +92,7 @@ class sx_tb_env;
     lost_count.delete();
     void_blocks.delete();
     code_next = '{0, 0};
+    for (int c = 0; c < 2; c++) tick_plan[c] = new();
     first_segment = fe.segments.size();
     for (int c = 0; c < 2; c++) begin
       ring[c].records.delete();
@@ -368,6 +371,7 @@ class sx_tb_env;
     bit [31:0] state;
     int resp;
     int tries = 0;
+    ch.enable_index = fe.index_now();
     forever begin
       bus[ch.client].write(AddrChEnable, 32'(ch.rel), resp);
       bus[ch.client].rd(AddrAdmitStatus, status);
@@ -389,6 +393,7 @@ class sx_tb_env;
     ch.mirror.enabled(ch.gen);
     ch.enabled = 1'b1;
     ch.enable_block = fe.block_now();
+    ch.enable_done_index = fe.index_now();
     sx_tb_log::check(
         "bench start margin", ch.start_block >= ch.enable_block + 2, $sformatf(
         "%s enabled in block %0d, start block %0d", ch.name, ch.enable_block, ch.start_block));
@@ -420,6 +425,8 @@ class sx_tb_env;
     end
     block = fe.block_now();
     expect_status = admission.disable_chan(ch.abs);
+    ch.disable_index = fe.index_now();
+    ch.disable_cycle = ctl.core_cycles;
     bus[ch.client].write(AddrChDisable, 32'(ch.rel), resp);
     sx_tb_log::check(
         "register write response", resp == (expect_status == AdmitAccepted ? RespOkay : RespSlverr),
@@ -619,6 +626,8 @@ class sx_tb_env;
         bit short_group;
         longint b0;
         int boundary;
+        longint tick_number;
+        int tick_offset;
         while (live < ch.live_block.size() && ch.live_block[live] <= b) begin
           void'(model.write_reg(page_word(ch.live_offset[live]), ch.live_data[live]));
           live++;
@@ -631,7 +640,12 @@ class sx_tb_env;
         was_first = model.first_visit;
         short_group = ch.short_at(b);
         boundary = was_first ? -1 : boundary_of(prior, model.ctl, model.cfg, b, short_group, b0);
-        res = model.run(engine, b, 1'b0, 0, short_group);
+        tick_number = tick_in_visit(ch, model, b, short_group, tick_offset);
+        res = model.run(engine, b, tick_number >= 0, tick_offset, short_group);
+        if (tick_number >= 0) begin
+          ch.tick_result[tick_number] = res;
+          ch.tick_block[tick_number]  = b;
+        end
         if (short_group && res.mode == VisitCompute) ch.short_visits++;
         foreach (res.dumps[k]) begin
           longint last = -1;
@@ -651,9 +665,28 @@ class sx_tb_env;
     end
   endfunction
 
-  function sx_tb_chan find_chan(int client, int rel);
-    foreach (chans[k]) if (chans[k].client == client && chans[k].rel == rel) return chans[k];
-    return null;
+  // Tick of the channel's client inside the raw samples of the visit of round b
+  function longint tick_in_visit(sx_tb_chan ch, sx_ref_channel model, longint b, bit short_group,
+                                 output int offset);
+    sx_tb_tick_plan plan = tick_plan[ch.client];
+    longint b0 = model.cfg.decim ? b - 3 : b;
+    longint next = model.first_visit ? longint'(model.cfg.start_block) :
+        longint'(model.nco.next_block);
+    offset = 0;
+    if (plan == null || !plan.configured) return -1;
+    if (short_group && model.cfg.decim && next >= b - 2 && next <= b) b0 = next;
+    return plan.tick.number_in(b0, b, plan.first_number, offset);
+  endfunction
+
+  // A channel enabled again is a new tenure with its own generation
+  function sx_tb_chan find_chan(int client, int rel, int gen = -1);
+    sx_tb_chan found = null;
+    foreach (chans[k]) begin
+      if (chans[k].client != client || chans[k].rel != rel) continue;
+      if (found == null || int'(chans[k].gen) == gen) found = chans[k];
+      if (int'(found.gen) == gen) break;
+    end
+    return found;
   endfunction
 
   // Every record of both rings against the model and the invariants
@@ -670,7 +703,7 @@ class sx_tb_env;
         if (ignore_client[c] && rec.kind() != RecEvent) continue;
         case (rec.kind())
           RecRawDump: begin
-            sx_tb_chan ch = find_chan(c, rec.chan());
+            sx_tb_chan ch = find_chan(c, rec.chan(), rec.gen());
             if (ch == null) begin
               sx_tb_log::error($sformatf(
                                "client %0d raw dump of unknown channel: %s", c, rec.describe()));
@@ -693,7 +726,10 @@ class sx_tb_env;
 
     foreach (chans[k]) if (!ignore_client[chans[k].client]) compare_chan(chans[k]);
     foreach (chans[k]) if (!drop_tolerant[chans[k].client]) sx_tb_epoch_check::check(chans[k]);
-    for (int c = 0; c < 2; c++) sx_tb_tick_check::check(c, ticks[c]);
+    for (int c = 0; c < 2; c++) begin
+      if (ignore_client[c]) continue;
+      sx_tb_tick_check::check(c, tick_plan[c], chans, ticks[c], tick_settled_block);
+    end
     compare_events(client_events);
   endfunction
 
@@ -865,6 +901,7 @@ class sx_tb_env;
     last_block = fe.block_now() - 1;
     feed_samples();
     predict(must_block, last_block);
+    tick_settled_block = must_block;
     compare();
     $display("  compared %0d dumps (%0d valid, %0d span), %0d events, latency checks %0d",
              dumps_compared, dumps_valid, dumps_span, events_compared, latency_checked);
@@ -876,9 +913,9 @@ class sx_tb_env;
       $display("  %0d valid dumps without a latency measurement", latency_unmeasured);
     end
     if (tracking_records > 0) $display("  %0d tracking records ignored", tracking_records);
-    if (sx_tb_tick_check::records == 0) begin
-      $display("  tick invariant: no tick records arrived, the check ran on none (vacuous)");
-    end
+    $display("  tick records %0d, %0d compared in full, complete batches %0d and %0d",
+             sx_tb_tick_check::records, sx_tb_tick_check::compared, sx_tb_tick_check::batches[0],
+             sx_tb_tick_check::batches[1]);
   endtask
 
   // Gap expectations

@@ -59,10 +59,35 @@ class sx_tb_record;
     return longint'(data[103:64]);
   endfunction
 
-  // Tick records have no layout in the interface page yet. We read the
-  // channel where a raw dump has it and the sample index where an event has it.
+  function longint tick_number();
+    return longint'(data[63:32]);
+  endfunction
+
   function longint tick_index();
     return longint'(data[103:64]);
+  endfunction
+
+  // Code phase of a tick record in chips
+  function real tick_chips();
+    return real'(data[141:128]) + real'(data[191:160]) / 4294967296.0;
+  endfunction
+
+  static function string describe_tick(bit [RecordW-1:0] data);
+    return $sformatf(
+        "tick %0d at %0d ch %0d gen %0d inv %0d gap %0d chip %0d frac 0x%08h sec %0d epoch %0d phase 0x%08h freq 0x%012h",
+        data[63:32],
+        data[103:64],
+        data[18:12],
+        data[22:19],
+        data[5],
+        data[4],
+        data[141:128],
+        data[191:160],
+        data[203:192],
+        data[255:224],
+        data[287:256],
+        data[335:288]
+    );
   endfunction
 
   function string describe();
@@ -96,6 +121,7 @@ class sx_tb_record;
             data[4]
         );
       end
+      RecTick: return describe_tick(data);
       default: return $sformatf("record type %0d", data[3:0]);
     endcase
   endfunction

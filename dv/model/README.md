@@ -58,6 +58,22 @@ N = 4 has a second record, `raw_second_record(rel_chan)`, when
 `has_second_record()` is set. `sx_ref_records::event_record(kind, count,
 index, gap)` gives a type 5 record.
 
+### Measurement tick: `sx_ref_tick`
+
+`new(start, period)` for one client's tick. `index(k)` is the sample index of
+tick `k` and `block(k)` its block. `first_number(last_posted_block)` gives the
+first tick the scheduler issues when the enable lands after that block was
+posted, because earlier ticks are skipped. `number_in(b0, b1, first, offset)`
+finds the tick inside the raw samples of blocks `b0` to `b1` and its offset
+from the first of them, which is what a visit over those blocks carries. The
+state itself comes from `sx_ref_engine::visit` with `v.tick` set.
+`record(latch, gen, rel_chan, k, index, gap)` encodes the type 1 record, and
+`header_mask()` selects the bits that an invalid latch still defines.
+
+For example, with a start of 1,000 and a period of 40,920, tick 2 falls on
+sample 82,840 in block 323. A full-rate visit of block 323 carries it at
+offset 152, and a decimated visit of blocks 320 to 323 at offset 920.
+
 ### Channel: `sx_ref_channel`
 
 `new(int chan, bit client)`. It holds `gen`, `cfg_t cfg`, `ctl_t ctl`,
@@ -124,7 +140,8 @@ Where the specification leaves a choice, the model takes the reading below.
 | subject | model |
 |---|---|
 | tick latch of a visit that does not compute | `invalid` is set; the other fields hold the state at the visit start and are not compared |
-| tick latch of a visit that spans and then computes | valid, because the latched sample was correlated |
+| tick latch of a visit that spans and then computes | invalid, with the state after the span advance, which is compared |
+| tick that no visit of a channel in the mask carried (its block was void) | invalid record, only its header is compared |
 | saturated flag | set by a clamp of any of the twenty accumulators, reported or not |
 | `skipped` in the NCO state | the count the epoch in progress will report, zero until a span crosses a boundary |
 | N of an epoch opened by a span | the visit's configured N |

@@ -143,6 +143,24 @@ sys_search_fairness    one client fills its queue, cancels and resubmits,
                        resubmits after each result and cycles enables, while
                        the other queues a job from idle: that job starts next
                        and the share of search time is one half
+sys_tick_basic         ticks of both clients at 1 ms and 1.5 ms over full-rate and
+                       decimated channels, a start in the past, an empty wait
+                       mask, the tick register rules and the tick cause once
+                       per batch
+sys_tick_decim         one satellite on a full-rate and two decimated BPSK(1)
+                       channels: the tick code phases agree within 0.002 chip
+                       and differ by exactly the 3/8-step correction when the
+                       decimated channel is not centred on its samples
+sys_tick_peak          ticks of both clients in the round where every channel
+                       dumps, at 94 units with a 500-cycle write response;
+                       every tick record arrives and no record is dropped
+sys_tick_span          a FIFO overflow across one client's tick and just before
+                       the other's: both ticks have only invalid records, and
+                       the next ones only valid records
+sys_tick_churn         disables one block before a tick, in its block and one
+                       block after, enables just before the tick enable and
+                       just after the issue, a re-enable and a search
+                       hand-over: records exactly for the wait mask
 =====================  ==========================================================
 
 At the top level the two clients take turns, so every search job captures
@@ -210,9 +228,18 @@ The scoreboard checks three invariants on every record.
 * Every sample enters each enabled channel's epoch exactly once. The checker
   follows each channel's epoch count through its dumps, and every step must
   be one plus the dump's skipped count, which only a span dump can carry.
-* All records of one tick carry one sample index. The checker runs on every
-  tick record, but the tick issue is not built yet, so it has had no record
-  to check. It is not counted as covered.
+* All records of one tick carry one sample index. The checker groups each
+  client's tick records by tick number and requires the sample index
+  ``TICK_START + k TICK_PERIOD`` in all of them, one record per channel, and
+  the model's latch in each (only the header when no visit computed the tick
+  sample). It also requires one record for every channel that must be in the
+  wait mask of a tick that has had four blocks to complete, and none for a
+  channel that cannot be. The scheduler may issue tick ``k`` at any point
+  between the end of batch ``k - 1`` and the post of the tick's block, so a
+  channel enabled in that window, or disabled after its latch and before the
+  batch was complete, may have a record or none. In tests without a tick, any
+  tick record is an error. The tick tests require complete batches, so the
+  check is never vacuous there.
 * Nothing one client does changes the other's contexts, records or quota.
   The ``churn``, ``axi_slverr``, ``ring_window``, ``sys_slow_client`` and
   ``sys_isolation`` tests check the quiet client's records bit-exactly while

@@ -62,8 +62,9 @@ marked *not yet written* belongs to a feature that is not built yet.
      - serious
      - A decimated channel subtracts 3/8 of its per-sample code and carrier
        steps when it latches.
-     - ``corr_unit`` (tick latch of a decimated visit); the top-level
-       agreement test waits for ticks.
+     - ``corr_unit`` (tick latch of a decimated visit) and ``sys_tick_decim``
+       (one satellite on a full-rate and a decimated channel, tick code
+       phases within 0.002 chip).
    * - 6
      - With 32-chip epochs, the 18th channel of an aligned burst receives its
        next dump before its slot is read.
@@ -103,7 +104,9 @@ marked *not yet written* belongs to a feature that is not built yet.
      - serious
      - Wait mask frozen at tick issue, records exactly for the mask, disable
        removes the channel, span visits latch as invalid.
-     - Tick tests: not yet written (tick issue not built).
+     - ``sys_tick_churn`` (disables and enables around a tick's issue and
+       latch, a re-enable and a search hand-over), ``sys_tick_span`` (a gap
+       across a tick) and the tick invariant in every top-level test.
    * - 11
      - A core reset in mid-burst leaves the interconnect waiting for the rest
        of the burst.
@@ -253,4 +256,5 @@ marked *not yet written* belongs to a feature that is not built yet.
      - minor
      - Tick records are built from the tick latch store at the pace the bus
        allows.
-     - Not yet covered: the measurement tick is not issued yet.
+     - ``sys_tick_peak`` (ticks of both clients in the round where every
+       channel dumps, at 94 units with a 500-cycle write response).

@@ -559,7 +559,8 @@ endclass
 // group still open. One channel is enabled just before the tick enable and
 // one in block B + 1, after the issue. A channel that latched tick 0 is
 // then disabled and handed over by the search to a new satellite, and a
-// disabled channel is enabled again with a new generation.
+// disabled channel is enabled again with a new generation. Client 1's own
+// ticks carry on untouched.
 class sx_tb_test_tick_churn extends sx_tb_test_search;
   sx_tb_tick_driver ticks;
   sx_sat search_sat;
@@ -576,7 +577,7 @@ class sx_tb_test_tick_churn extends sx_tb_test_search;
     env.fe.wait_index(block * BlockSamples);
   endtask
 
-  // Disable in the middle of a block, wait for the drain
+  // Until a disabled channel has drained
   task drain(sx_tb_chan ch);
     bit [31:0] state;
     int tries = 0;
@@ -713,6 +714,7 @@ class sx_tb_test_tick_churn extends sx_tb_test_search;
     env.program_channel(0, 6, late_specs[0], late_sats[0], before_tick, 3);
     env.enable_channel(before_tick);
     ticks.start(0, tick_block * BlockSamples + 44, TickPeriodMin);
+    ticks.start(1, (tick_block + 37) * BlockSamples + 8, TickPeriodMin);
 
     // Disables one block before the tick, in its block and one block after
     wait_block(tick_block - 1);
@@ -763,7 +765,7 @@ class sx_tb_test_tick_churn extends sx_tb_test_search;
     env.finish();
   endtask
 
-  // Tenures that must have been in the mask of some tick and were
+  // Tick records of one tenure
   function int in_ticks(sx_tb_chan ch);
     int count = 0;
     foreach (env.ring[0].records[k]) begin
@@ -775,6 +777,7 @@ class sx_tb_test_tick_churn extends sx_tb_test_search;
 
   virtual function bit reached();
     bit ok = ticks.batches_reached(0, 6);
+    ok &= ticks.batches_reached(1, 6);
     ok &= handed_enabled;
     sx_tb_log::check("hand-over tenure ticked", handed_enabled && in_ticks(handed) > 0, $sformatf(
                      "%s gen %0d has %0d tick records", handed.name, handed.gen, in_ticks(handed)));

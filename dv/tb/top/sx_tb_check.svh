@@ -73,7 +73,7 @@ endclass
 // The scheduler may issue tick k at any point between the end of batch k - 1
 // (or the enable) and the post of the tick's block, so a channel enabled in
 // that window may or may not be in the mask. A channel disabled after its
-// latch loses its record unless the batch was already complete. In both
+// latch loses its record unless the batch was already written. In both
 // cases we accept a record or none, but a record must match the model.
 class sx_tb_tick_check;
   localparam int MaskNever = 0;
@@ -83,8 +83,10 @@ class sx_tb_tick_check;
   // Samples between the last sample of a block and its post at the latest
   localparam longint PostMargin = 8;
 
-  // Blocks after the tick's block by which its batch must be complete
+  // Blocks after the tick's block by which its batch must be complete, and
+  // core cycles after its last record by which the port has finished it
   localparam longint SettleBlocks = 4;
+  localparam longint BatchCycles = 4096;
 
   static int records;
   static int compared;
@@ -125,11 +127,12 @@ class sx_tb_tick_check;
     return null;
   endfunction
 
-  static function longint first_landed(sx_tb_record group[$]);
-    longint first = -1;
-    foreach (group[k])
-    if (first < 0 || group[k].landed_cycle < first) first = group[k].landed_cycle;
-    return first;
+  // A disable this long after the last record of a batch has landed comes
+  // after the port finished the batch
+  static function longint batch_end(sx_tb_record group[$]);
+    longint last = -1;
+    foreach (group[k]) if (group[k].landed_cycle > last) last = group[k].landed_cycle;
+    return last + BatchCycles;
   endfunction
 
   // A latch of a visit that computed is compared in full, and any other
@@ -182,7 +185,7 @@ class sx_tb_tick_check;
     // One sample index per tick, one record per channel, the model's state
     foreach (by_number[number]) begin
       bit seen[int];
-      longint batch_cycle = first_landed(by_number[number]);
+      longint batch_cycle = batch_end(by_number[number]);
       sx_tb_log::check("tick number issued", plan.issued(number), $sformatf(
                        "client %0d: %0d records of tick %0d, the first issued is %0d",
                        client,
@@ -237,7 +240,7 @@ class sx_tb_tick_check;
       int maybe = 0;
       int missing = 0;
       int present = by_number.exists(k) ? by_number[k].size() : 0;
-      longint batch_cycle = by_number.exists(k) ? first_landed(by_number[k]) : -1;
+      longint batch_cycle = by_number.exists(k) ? batch_end(by_number[k]) : -1;
       foreach (chans[j]) begin
         int member;
         bit found = 1'b0;

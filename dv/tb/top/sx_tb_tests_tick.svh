@@ -736,6 +736,7 @@ class sx_tb_test_tick_churn extends sx_tb_test_search;
     ) == 0 && env.fe.block_now() < tick_block + 40) begin
       repeat (1000) @(posedge vifs.ctl.clk);
     end
+    repeat (2 * sx_tb_tick_check::BatchCycles) @(posedge vifs.ctl.clk);
     env.timed_disable(steady[6]);
     drain(steady[3]);
     env.program_channel(0, 3, late_specs[2], late_sats[2], again, 3);

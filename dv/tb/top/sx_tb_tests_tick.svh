@@ -177,12 +177,14 @@ class sx_tb_test_tick_basic extends sx_tb_test_sys;
     ticks.read_back(0, 0, 0, 1'b0, "of the other client");
   endtask
 
-  // While enabled the start and the period are locked
+  // While enabled the start and the period are locked, and setting the
+  // enable again does not restart the count
   task locked_writes(int client, longint start, longint period);
     env.bus[client].wr(AddrTickStartLo, 32'h0000_1000, RespSlverr, "TICK_START_LO while enabled");
     env.bus[client].wr(AddrTickStartHi, 32'h0000_0001, RespSlverr, "TICK_START_HI while enabled");
     env.bus[client].wr(AddrTickPeriod, 32'(2 * TickPeriodMin), RespSlverr,
                        "TICK_PERIOD while enabled");
+    env.bus[client].wr(AddrTickCtrl, 32'h1, RespOkay, "TICK_CTRL set again");
     ticks.read_back(client, start, period, 1'b1, "after writes while enabled");
   endtask
 

@@ -485,7 +485,7 @@ class sx_tb_test_tick_span extends sx_tb_test_sys;
     env.add_spec(spec(1'b1, 1'b0, 1023, 341, 3, -1700.0, 600.0));
     env.add_spec(spec(1'b0, 1'b1, 1023, 341, 2, 2500.0, 900.0));
     env.add_spec(spec(1'b0, 1'b0, 1023, 33, 4, -350.0, 40.0));
-    env.add_spec(spec(1'b0, 1'b0, 1023, 1023, 2, 1200.0, 300.0));
+    env.add_spec(spec(1'b0, 1'b0, 1023, 341, 2, 1200.0, 300.0));
     boot();
     ticks = new(env, vifs.ctl);
     env.bring_up('{0, 1, 1, 0, 1}, '{0, 0, 1, 1, 2}, chans);

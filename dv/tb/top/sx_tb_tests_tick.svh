@@ -778,8 +778,22 @@ class sx_tb_test_tick_churn extends sx_tb_test_search;
     return count;
   endfunction
 
+  // Which channels tick 0 and tick 1 reached, for the log
+  function void report(longint number);
+    string names = "";
+    foreach (env.ring[0].records[k]) begin
+      sx_tb_record rec = env.ring[0].records[k];
+      if (rec.kind() == RecTick && rec.tick_number() == number) begin
+        names = {names, $sformatf(" %0d/%0d", rec.chan(), rec.gen())};
+      end
+    end
+    sx_tb_log::info($sformatf("tick %0d has records of channels%s", number, names));
+  endfunction
+
   virtual function bit reached();
     bit ok = ticks.batches_reached(0, 6);
+    report(0);
+    report(1);
     ok &= ticks.batches_reached(1, 6);
     ok &= handed_enabled;
     sx_tb_log::check("hand-over tenure ticked", handed_enabled && in_ticks(handed) > 0, $sformatf(

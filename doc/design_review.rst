@@ -104,9 +104,12 @@ marked *not yet written* belongs to a feature that is not built yet.
      - serious
      - Wait mask frozen at tick issue, records exactly for the mask, disable
        removes the channel, span visits latch as invalid.
-     - ``sys_tick_churn`` (disables and enables around a tick's issue and
-       latch, a re-enable and a search hand-over), ``sys_tick_span`` (a gap
-       across a tick) and the tick invariant in every top-level test.
+     - ``sched_unit`` (enables, disables and hand-overs around ticks of
+       both clients: mask, one tick visit per channel with its offset,
+       store entries with the invalid flag), ``sys_tick_churn`` (disables
+       and enables around a tick's issue and latch, a re-enable and a search
+       hand-over), ``sys_tick_span`` (a gap across a tick) and the tick
+       invariant in every top-level test.
    * - 11
      - A core reset in mid-burst leaves the interconnect waiting for the rest
        of the burst.
@@ -256,5 +259,7 @@ marked *not yet written* belongs to a feature that is not built yet.
      - minor
      - Tick records are built from the tick latch store at the pace the bus
        allows.
-     - ``sys_tick_peak`` (ticks of both clients in the round where every
+     - ``port_unit`` (batches of both clients beside one dump per visit
+       interval, with 500-cycle write responses; no record dropped) and
+       ``sys_tick_peak`` (ticks of both clients in the round where every
        channel dumps, at 94 units with a 500-cycle write response).

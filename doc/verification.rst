@@ -31,14 +31,17 @@ bench             scope
                   visits, windows)
 ``sched``         ``sx_sched``; the bench plays the engine and checks admission,
                   rounds, pending bits, loop-mode drops, generations, moves
-                  with their short visits and read-modify-writes
+                  with their short visits, read-modify-writes, and the tick
+                  issue, skip, wait mask, tick visits, store and batches
 ``loop``          ``sx_loop`` around a simulated carrier and code; the bench plays
                   the discriminator, the divider, the command lane and the port,
                   and checks every command and record against a double-precision
                   loop model
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings,
                   search lane, engine record inputs and the AXI4 manager under
-                  backpressure and slow responses
+                  backpressure and slow responses; tick registers, and tick
+                  batches of both clients from a model of the tick latch store
+                  at peak dump load, with every tick record checked
 ``regs_header``   every constant of ``sw/include/sx_regs.h`` against the RTL
                   packages, through DPI-C
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets

@@ -110,11 +110,12 @@ one unit, and `make coverage` measures line coverage over the test list.
 | worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,839 and 17,435 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
 | worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,632 and 16,340 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
+| records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,585 cycles) | 0 | `make test` (port_unit) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
 | victim's share of search cost over 200 jobs, weights 1:1 and 3:1 | 0.500 and 0.255 | 0.500 and 0.250 within 5% | `make test` (search_unit) |
 | start delay of a job queued by an idle client | 13,202 cycles | one maximal job | `make test` (search_unit) |
-| discriminator and loop update per interval in a 95-interval burst | 72 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
+| discriminator and loop update per interval in a 95-interval burst | 72 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
 | planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 
@@ -144,8 +145,6 @@ setup slack +423 ps). No other unit has been laid out.
 - The top-level fairness test runs one job per client. The 200-job share is
   measured only in the search unit bench with a stand-in datapath.
 - The discriminator's overrun strobe is not counted or reported to the owner.
-- `sys_loop_words` fails: after a live TRACK write with an interval offset,
-  its channel gives no valid raw dump. The cause has not been analysed.
 - The code discriminator's output is within one LSB of zero for a peak within
   0.083 chip of a tap, so the code loop has little gain there.
 - A pilot dump at N = 4 does not fit one 64-byte record and is written as two.

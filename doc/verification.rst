@@ -366,8 +366,10 @@ pop counts.
 Not yet verified
 ----------------
 
-The measurement tick is not built, so findings 10 and 23 and the tick
-invariant have no test (see :doc:`design_review`). Only the FIFO has a formal
-proof. ``make coverage`` is not part of CI, because it repeats every test
+The tick tests place their enables and disables in whole blocks around a
+tick, because the scheduler is free to issue the tick anywhere before the
+post of its block. A channel enabled inside that window is accepted with a
+record or without one, so no test pins down the exact cycle of the issue.
+Only the FIFO has a formal proof. ``make coverage`` is not part of CI, because it repeats every test
 with instrumented builds and would double the time of a CI run. The ordering and ownership rules of the record path, the command port
 and the job queues are checked by simulation only.

@@ -63,8 +63,9 @@ marked *not yet written* belongs to a feature that is not built yet.
      - serious
      - A decimated channel subtracts 3/8 of its per-sample code and carrier
        steps when it latches.
-     - ``corr_unit`` (tick latch of a decimated visit); the top-level
-       agreement test waits for ticks.
+     - ``corr_unit`` (tick latch of a decimated visit) and ``sys_tick_decim``
+       (one satellite on a full-rate and a decimated channel, tick code
+       phases within 0.002 chip).
    * - 6
      - With 32-chip epochs, the 18th channel of an aligned burst receives its
        next dump before its slot is read.
@@ -106,7 +107,10 @@ marked *not yet written* belongs to a feature that is not built yet.
        removes the channel, span visits latch as invalid.
      - ``sched_unit`` (enables, disables and hand-overs around ticks of
        both clients: mask, one tick visit per channel with its offset,
-       store entries with the invalid flag). No top-level tick test yet.
+       store entries with the invalid flag), ``sys_tick_churn`` (disables
+       and enables around a tick's issue and latch, a re-enable and a search
+       hand-over), ``sys_tick_span`` (a gap across a tick) and the tick
+       invariant in every top-level test.
    * - 11
      - A core reset in mid-burst leaves the interconnect waiting for the rest
        of the burst.
@@ -257,4 +261,6 @@ marked *not yet written* belongs to a feature that is not built yet.
      - Tick records are built from the tick latch store at the pace the bus
        allows.
      - ``port_unit`` (batches of both clients beside one dump per visit
-       interval, with 500-cycle write responses; no record dropped).
+       interval, with 500-cycle write responses; no record dropped) and
+       ``sys_tick_peak`` (ticks of both clients in the round where every
+       channel dumps, at 94 units with a 500-cycle write response).

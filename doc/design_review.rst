@@ -65,7 +65,10 @@ marked *not yet written* belongs to a feature that is not built yet.
        steps when it latches.
      - ``corr_unit`` (tick latch of a decimated visit) and ``sys_tick_decim``
        (one satellite on a full-rate and a decimated channel, tick code
-       phases within 0.002 chip).
+       phases within 0.002 chip). The decimated channel starts 1.5 raw
+       samples later, where its loop settles. A pair with literally equal
+       settings differs by exactly the correction, which the test also
+       checks.
    * - 6
      - With 32-chip epochs, the 18th channel of an aligned burst receives its
        next dump before its slot is read.

@@ -18,4 +18,5 @@ package sx_tb_pkg;
   `include "sx_tb_tests_trk.svh"
   `include "sx_tb_tests_sys.svh"
   `include "sx_tb_tests_mode.svh"
+  `include "sx_tb_tests_tick.svh"
 endpackage

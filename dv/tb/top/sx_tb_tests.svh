@@ -1184,6 +1184,7 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
       sx_tb_test test = make_trk_test(name, vifs, seed);
       if (test == null) test = make_sys_test(name, vifs, seed);
       if (test == null) test = make_mode_test(name, vifs, seed);
+      if (test == null) test = make_tick_test(name, vifs, seed);
       return test;
     end
   endcase

@@ -143,6 +143,13 @@ sys_search_fairness    one client fills its queue, cancels and resubmits,
                        resubmits after each result and cycles enables, while
                        the other queues a job from idle: that job starts next
                        and the share of search time is one half
+sys_search_fair200     client 1 floods its queue and cycles enables while client
+                       0 keeps three jobs queued, all asking to reuse the
+                       snapshot: client 0's share of search time over its 200
+                       jobs at weights 1:1, its start delays, every pick against
+                       the round robin rules, every capture against the tag, and
+                       every window against a planted satellite
+sys_search_fair200_w3  the same at weights 1 (client 0) and 3 (client 1)
 =====================  ==========================================================
 
 At the top level the two clients take turns, so every search job captures
@@ -152,6 +159,13 @@ the other client queues from idle during it, and its share is only good to
 the difference of the two job lengths. The 200-job figures for both weight
 settings come from the ``search_unit`` bench, whose datapath stand-in does
 not capture.
+
+``sys_search_fair200`` and ``sys_search_fair200_w3`` time each job from the
+previous result record of either client to its own, so the share does not
+rely on the engine's cost accounting. Since every job captures, 200 jobs of
+client 0 need about 3.3 s of simulated time. The test list runs them for
+19 ms of flooding (``+fair_ms``), which gives one job of each client and
+fails the job count, and ``+fair_ms=4000`` runs the whole measurement.
 
 Tracking checks
 ---------------

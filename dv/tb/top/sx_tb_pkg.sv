@@ -17,4 +17,5 @@ package sx_tb_pkg;
   `include "sx_tb_tests.svh"
   `include "sx_tb_tests_trk.svh"
   `include "sx_tb_tests_sys.svh"
+  `include "sx_tb_tests_fair.svh"
 endpackage

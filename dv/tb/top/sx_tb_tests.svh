@@ -1183,6 +1183,7 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
     default: begin
       sx_tb_test test = make_trk_test(name, vifs, seed);
       if (test == null) test = make_sys_test(name, vifs, seed);
+      if (test == null) test = make_fair_test(name, vifs, seed);
       return test;
     end
   endcase

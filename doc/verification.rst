@@ -165,7 +165,8 @@ previous result record of either client to its own, so the share does not
 rely on the engine's cost accounting. Since every job captures, 200 jobs of
 client 0 need about 3.3 s of simulated time. The test list runs them for
 19 ms of flooding (``+fair_ms``), which gives one job of each client and
-fails the job count, and ``+fair_ms=4000`` runs the whole measurement.
+fails the job count. ``+fair_ms=4500 +limit_us=4600000`` runs the whole
+measurement, which takes about 20 hours of wall time.
 
 Tracking checks
 ---------------

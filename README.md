@@ -114,6 +114,8 @@ one unit, and `make coverage` measures line coverage over the test list.
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
 | victim's share of search cost over 200 jobs, weights 1:1 and 3:1 | 0.500 and 0.255 | 0.500 and 0.250 within 5% | `make test` (search_unit) |
 | start delay of a job queued by an idle client | 13,202 cycles | one maximal job | `make test` (search_unit) |
+| victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test` (sys_search_fair200, sys_search_fair200_w3) |
+| start delay of a victim job queued behind the flooder's first job, top level | 4,592,965 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200) |
 | discriminator and loop update per interval in a 95-interval burst | 72 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
 | planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
@@ -143,6 +145,15 @@ setup slack +423 ps). No other unit has been laid out.
   cycles of the plan for the same reason.
 - The top-level fairness test runs one job per client. The 200-job share is
   measured only in the search unit bench with a stand-in datapath.
+- `sys_search_fair200` and `sys_search_fair200_w3` fail. The two clients take
+  turns, so every job recaptures its snapshot, and 200 jobs of the victim
+  need about 3.3 s of simulated time. The listed runs stop after 19 ms of
+  flooding with one job of each client. Within the first quantum the clients
+  alternate whatever their weights, so the short 3:1 run also misses its
+  share. By the round robin rules and the datapath's timing formulas, a full
+  3:1 run with these jobs would give the victim about 0.43 of the engine's
+  time, because every job is charged 32 steps for refinement and fine
+  frequency that a job without a detection does not spend.
 - The discriminator's overrun strobe is not counted or reported to the owner.
 - `sys_loop_words` fails: after a live TRACK write with an interval offset,
   its channel gives no valid raw dump. The cause has not been analysed.

@@ -168,6 +168,15 @@ client 0 need about 3.3 s of simulated time. The test list runs them for
 fails the job count. ``+fair_ms=4500 +limit_us=4600000`` runs the whole
 measurement, which takes about 20 hours of wall time.
 
+``sys_search_fair200_cancel`` (weights 1:1) and ``sys_search_fair200_cancel_w3``
+(weights 3 for client 0 and 1 for client 1) have client 1 submit maximal jobs
+and cancel its oldest one every 100,000 cycles, so its running job stops soon
+after dispatch while its charge stands. Client 0 then runs long bursts on its
+own snapshot, and its 200 jobs fit in about 20 ms. Its share of search time
+must reach its weight and may exceed it, since client 1 leaves the engine
+almost idle in its turns. The value of these runs lies in the 200 picks and
+captures that are checked against the rules with the real datapath.
+
 Tracking checks
 ---------------
 

@@ -8,6 +8,8 @@ class sx_tb_fair_entry;
   longint queued;
   int slot;
   bit removed;
+  bit cancel_tried;
+  bit cancel_sent;
   sx_tb_search_result result;
   longint pick;
   longint service;
@@ -27,6 +29,11 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
   int victim_depth = 3;
   real budget_ms = 30.0;
   int poll_cycles = 3000;
+
+  // The cancelling flooder submits maximal jobs and cancels its oldest one
+  // every cancel_cycles, which stops its running job soon after dispatch
+  bit cancel_flood;
+  int cancel_cycles = 100000;
 
   // Every job's centre bin holds the satellite's Doppler
   real sat_doppler = 1260.0;
@@ -100,7 +107,11 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     int n = entries[client].size();
     e.client = client;
     e.number = n;
-    if (client == victim) begin
+    if (cancel_flood) begin
+      if (client == flooder) e.job = make_job(client, 2048, 1, 41, 8);
+      else if (n % 25 == 0) e.job = make_job(client, 2046, 5, 1, 1);
+      else e.job = make_job(client, 64, 1, 1, 1);
+    end else if (client == victim) begin
       case (n % 4)
         0: e.job = make_job(client, 2046, 5, 1, 1);
         3: e.job = make_job(client, 128, 2, 3, 2);
@@ -131,6 +142,10 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
 
   task flood();
     int seen = 0;
+    if (cancel_flood) begin
+      cancel_oldest();
+      return;
+    end
     while (!done) begin
       int now_done;
       bit accepted;
@@ -144,6 +159,35 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
         cycle(chans[cycled%2]);
         cycled++;
       end
+    end
+  endtask
+
+  // A cancelled slot is free only once its record has gone out, so a refused
+  // resubmit is tried again at the next turn
+  task cancel_oldest();
+    int owed = 0;
+    while (!done) begin
+      sx_tb_fair_entry oldest = null;
+      bit found;
+      bit accepted;
+      repeat (cancel_cycles) @(posedge vifs.ctl.clk);
+      foreach (entries[flooder][k]) begin
+        if (oldest == null && !entries[flooder][k].cancel_tried && !entries[flooder][k].removed)
+          oldest = entries[flooder][k];
+      end
+      if (oldest != null) begin
+        cancel_job(flooder, oldest.slot, found);
+        oldest.cancel_tried = 1'b1;
+        oldest.cancel_sent  = found;
+        if (found) owed++;
+      end
+      while (owed > 0) begin
+        submit(flooder, accepted);
+        if (!accepted) break;
+        owed--;
+      end
+      cycle(chans[cycled%2]);
+      cycled++;
     end
   endtask
 
@@ -232,28 +276,36 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     env.finish();
   endtask
 
-  // Non-cancelled results pair with the jobs that were not removed, in order
+  // Records of removed jobs can overtake others, so each record goes to the
+  // oldest job of its slot that has none yet. A record with neither a capture
+  // nor a snapshot start is that of a job removed from the queue.
   function void match_results();
     for (int c = 0; c < 2; c++) begin
       sx_tb_search_result got[$];
-      int at = 0;
       results(c, got);
       foreach (got[k]) begin
-        if (got[k].cancelled()) continue;
-        while (at < entries[c].size() && entries[c][at].removed) at++;
-        if (at >= entries[c].size()) begin
-          sx_tb_log::error($sformatf("client %0d: search result without a job", c));
-          break;
+        sx_tb_fair_entry e = null;
+        foreach (entries[c][j]) begin
+          if (e == null && entries[c][j].result == null && entries[c][j].slot == got[k].slot())
+            e = entries[c][j];
         end
-        entries[c][at].result = got[k];
-        sx_tb_log::check("result slot", got[k].slot() == entries[c][at].slot, $sformatf(
-                         "client %0d job %0d submitted to slot %0d, result from slot %0d",
+        if (e == null) begin
+          sx_tb_log::error(
+              $sformatf("client %0d: search result from slot %0d without a job", c, got[k].slot()));
+          continue;
+        end
+        e.result = got[k];
+        if (got[k].cancelled() && !got[k].captured() && !got[k].invalid_snap() &&
+            got[k].rec.data[303:256] == 0)
+          e.removed = 1'b1;
+        sx_tb_log::check("cancelled job", got[k].cancelled() == e.cancel_sent || e.removed,
+                         $sformatf(
+                         "client %0d job %0d: cancelled flag %0d, cancel sent %0d",
                          c,
-                         entries[c][at].number,
-                         entries[c][at].slot,
-                         got[k].slot()
+                         e.number,
+                         got[k].cancelled(),
+                         e.cancel_sent
                          ));
-        at++;
       end
     end
   endfunction
@@ -322,27 +374,29 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
       e.service = e.result.landed - e.pick;
       for (int c = 0; c < 2; c++) state[c] = backlog(c, started[c], e.pick);
 
-      // Pick by the round robin rules, when both queues are known at the pick
-      if (last >= 0 && state[0] >= 0 && state[1] >= 0) begin
+      // Pick by the round robin rules. A queue that changed within 2,000
+      // cycles of the pick counts as backlogged, and that pick is not judged.
+      if (last >= 0) begin
         int chosen = -1;
+        bit known = state[0] >= 0 && state[1] >= 0;
         for (int round = 0; round < 4 && chosen < 0; round++) begin
           for (int k = 0; k < 2 && chosen < 0; k++) begin
             int c = k == 0 ? 1 - last : last;
-            if (state[c] == 1 && deficit[c] >= 0) chosen = c;
+            if (state[c] != 0 && deficit[c] >= 0) chosen = c;
           end
-          if (chosen < 0) for (int c = 0; c < 2; c++) if (state[c] == 1) deficit[c] += quantum(c);
+          if (chosen < 0) for (int c = 0; c < 2; c++) if (state[c] != 0) deficit[c] += quantum(c);
         end
-        sx_tb_log::check("round robin pick", chosen == e.client, $sformatf(
-                         "pick at cycle %0d: client %0d served, rules give client %0d (deficits %0d, %0d)",
-                         e.pick,
-                         e.client,
-                         chosen,
-                         deficit[0],
-                         deficit[1]
-                         ));
-        picks_checked++;
-      end else if (last >= 0) begin
-        picks_skipped++;
+        if (!known) picks_skipped++;
+        else
+          sx_tb_log::check("round robin pick", chosen == e.client, $sformatf(
+                           "pick at cycle %0d: client %0d served, rules give client %0d (deficits %0d, %0d)",
+                           e.pick,
+                           e.client,
+                           chosen,
+                           deficit[0],
+                           deficit[1]
+                           ));
+        if (known) picks_checked++;
       end
 
       // Capture decision from the snapshot tag
@@ -359,7 +413,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
       started[e.client]++;
       if (backlog(e.client, started[e.client], e.pick) == 0 && deficit[e.client] > 0)
         deficit[e.client] = 0;
-      if (captures && !e.result.invalid_snap()) begin
+      if (captures && !e.result.invalid_snap() && !e.result.cancelled()) begin
         tag_valid  = 1'b1;
         tag_client = e.client;
       end
@@ -371,7 +425,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
       last = e.client;
       previous = e.result.landed;
 
-      check_result(e);
+      if (!e.result.cancelled()) check_result(e);
       if (i <= victim_last) begin
         spent[e.client] += e.service;
         measured[e.client]++;
@@ -480,12 +534,16 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     end
   endfunction
 
+  // The cancelling flooder leaves the engine almost idle in its turns, so
+  // there the victim's share must reach its weight and may exceed it
   virtual function bit reached();
-    bit  ok;
     real error = victim_share - target_share();
+    bit share_ok = cancel_flood ? error >= -0.05 * target_share() : magnitude(
+        error
+    ) <= 0.05 * target_share();
     sx_tb_log::check("victim jobs", measured[victim] >= victim_target, $sformatf(
                      "%0d victim jobs measured, target %0d", measured[victim], victim_target));
-    sx_tb_log::check("victim share", magnitude(error) <= 0.05 * target_share(), $sformatf(
+    sx_tb_log::check("victim share", share_ok, $sformatf(
                      "victim share %0.4f, weight share %0.4f", victim_share, target_share()));
     sx_tb_log::check("enables cycled", cycled > 0, "the flooder cycled no channel");
     sx_tb_log::check("windows judged", found_checked[victim] > 0, $sformatf(
@@ -495,9 +553,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
                      empty_checked[victim],
                      empty_checked[flooder]
                      ));
-    ok = measured[victim] >= victim_target && magnitude(error) <= 0.05 * target_share() &&
-        cycled > 0 && found_checked[victim] > 0;
-    return ok;
+    return measured[victim] >= victim_target && share_ok && cycled > 0 && found_checked[victim] > 0;
   endfunction
 endclass
 
@@ -510,6 +566,21 @@ function automatic sx_tb_test make_fair_test(string name, sx_tb_vifs vifs, longi
     "sys_search_fair200_w3": begin
       sx_tb_test_search_fair test = new(vifs, seed, name);
       test.weight = '{1, 3};
+      return test;
+    end
+    "sys_search_fair200_cancel": begin
+      sx_tb_test_search_fair test = new(vifs, seed, name);
+      test.cancel_flood = 1'b1;
+      test.victim_depth = 4;
+      test.poll_cycles  = 2000;
+      return test;
+    end
+    "sys_search_fair200_cancel_w3": begin
+      sx_tb_test_search_fair test = new(vifs, seed, name);
+      test.cancel_flood = 1'b1;
+      test.victim_depth = 4;
+      test.poll_cycles = 2000;
+      test.weight = '{3, 1};
       return test;
     end
     default: return null;

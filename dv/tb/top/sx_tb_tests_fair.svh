@@ -10,6 +10,8 @@ class sx_tb_fair_entry;
   bit removed;
   bit cancel_tried;
   bit cancel_sent;
+  longint cancel_at;
+  bit started;
   sx_tb_search_result result;
   longint pick;
   longint service;
@@ -179,6 +181,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
         cancel_job(flooder, oldest.slot, found);
         oldest.cancel_tried = 1'b1;
         oldest.cancel_sent  = found;
+        oldest.cancel_at    = vifs.ctl.core_cycles;
         if (found) owed++;
       end
       while (owed > 0) begin
@@ -261,6 +264,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     cancel_job(flooder, last_slot, found);
     sx_tb_log::check("cancel of a queued job", found, "JOB_CANCEL of a queued job refused");
     if (found) entries[flooder][$].removed = 1'b1;
+    entries[flooder][$].cancel_at = vifs.ctl.core_cycles;
     submit(flooder, accepted);
     sx_tb_log::check("resubmit after cancel", accepted, "resubmit after a cancel refused");
 
@@ -333,27 +337,21 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     end
   endfunction
 
-  // Job of a client that was next to start at a pick, if it had been submitted
-  function sx_tb_fair_entry waiting(int client, int started);
-    int count = 0;
+  // 1 backlogged, 0 idle, -1 too close to tell. A job is queued from its
+  // submit until it starts or, when removed from the queue, until its cancel.
+  function int backlog(int client, longint at);
+    bit doubt = 1'b0;
     foreach (entries[client][k]) begin
-      if (entries[client][k].removed) continue;
-      if (count == started) return entries[client][k];
-      count++;
+      sx_tb_fair_entry e = entries[client][k];
+      longint leaves = e.removed ? e.cancel_at : 64'h3FFF_FFFF_FFFF_FFFF;
+      if (e.started) continue;
+      if (at >= e.queued + 2000 && at < leaves - 2000) return 1;
+      if (at > e.queued - 2000 && at < leaves + 2000) doubt = 1'b1;
     end
-    return null;
-  endfunction
-
-  // 1 backlogged, 0 idle, -1 too close to the pick to tell
-  function int backlog(int client, int started, longint pick);
-    sx_tb_fair_entry e = waiting(client, started);
-    if (e == null || e.queued > pick + 2000) return 0;
-    if (e.queued < pick - 2000) return 1;
-    return -1;
+    return doubt ? -1 : 0;
   endfunction
 
   function void measure();
-    int started[2] = '{0, 0};
     longint deficit[2] = '{0, 0};
     int last = -1;
     bit tag_valid = 1'b0;
@@ -372,7 +370,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
       bit captures;
       e.pick = e.queued > previous ? e.queued : previous;
       e.service = e.result.landed - e.pick;
-      for (int c = 0; c < 2; c++) state[c] = backlog(c, started[c], e.pick);
+      for (int c = 0; c < 2; c++) state[c] = backlog(c, e.pick);
 
       // Pick by the round robin rules. A queue that changed within 2,000
       // cycles of the pick counts as backlogged, and that pick is not judged.
@@ -410,15 +408,14 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
                        ));
       if (captures) tag_valid = 1'b0;
       deficit[e.client] -= job_cost(e.job, captures);
-      started[e.client]++;
-      if (backlog(e.client, started[e.client], e.pick) == 0 && deficit[e.client] > 0)
-        deficit[e.client] = 0;
+      e.started = 1'b1;
+      if (backlog(e.client, e.pick) == 0 && deficit[e.client] > 0) deficit[e.client] = 0;
       if (captures && !e.result.invalid_snap() && !e.result.cancelled()) begin
         tag_valid  = 1'b1;
         tag_client = e.client;
       end
       for (int c = 0; c < 2; c++) begin
-        if (backlog(c, started[c], e.result.landed) == 0 && deficit[c] < 0) begin
+        if (backlog(c, e.result.landed) == 0 && deficit[c] < 0) begin
           deficit[c] = deficit[c] + quantum(c) > 0 ? 0 : deficit[c] + quantum(c);
         end
       end
@@ -470,9 +467,30 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
                     ));
   endfunction
 
-  // A window that holds the satellite finds it in the centre bin and at its
-  // phase, and one that lies clear of its correlation peak finds nothing.
-  // Windows that end within 12 samples of it are not judged.
+  // Largest peak over grid mean that a noiseless satellite gives in a grid.
+  // The signal spreads over about one chip of phases and into the side bins,
+  // so a small grid cannot reach a threshold of 16 even when it holds the
+  // satellite.
+  function real peak_limit(sx_tb_search_job job);
+    real phase_spread = 0.0;
+    real bin_spread = 0.0;
+    real pi = 3.14159265358979;
+    for (int k = -20; k <= 20; k++) begin
+      real d = magnitude(real'(k * job.step)) / 10.0;
+      if (d < 1.0) phase_spread += (1.0 - d) * (1.0 - d);
+    end
+    for (int b = 0; b < job.bin_count; b++) begin
+      real x = (real'(job.center_hz + (b - (job.bin_count - 1) / 2) * job.spacing_hz) -
+                sat_doppler) * 1.0e-3;
+      bin_spread += magnitude(x) < 1.0e-6 ? 1.0 : ($sin(pi * x) / (pi * x)) ** 2;
+    end
+    return real'(job.phases * job.bin_count) / (phase_spread * bin_spread);
+  endfunction
+
+  // A window that holds the satellite has its peak in the centre bin and at
+  // its phase, and detects it where the grid is large enough to pass the
+  // threshold twice over. One that lies clear of the correlation peak
+  // finds nothing. Windows that end within 12 samples of it are not judged.
   function void check_result(sx_tb_fair_entry e);
     sx_tb_search_result r = e.result;
     sx_tb_search_job job = e.job;
@@ -495,12 +513,15 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     if (offset < 0.0) offset += 10230.0;
 
     if (offset >= 1.0 && offset <= real'(span - 1)) begin
-      ok = r.detected() && peak_bin == center_bin &&
-          magnitude(real'(peak_phase * job.step) - offset) <= real'(job.step) + 0.5 &&
-          magnitude(code_phase - real'(job.start_phase) - offset) <= phase_tolerance;
-      if (job.bin_count == 1) ok &= doppler_raw == 256 * longint'(center_hz);
-      else ok &= magnitude(doppler - sat_doppler) <= 100.0;
-      if (job.fine) ok &= r.fine_valid() && magnitude(doppler + fine - sat_doppler) <= 20.0;
+      ok = peak_bin == center_bin &&
+          magnitude(real'(peak_phase * job.step) - offset) <= real'(job.step) + 0.5;
+      if (peak_limit(job) >= 2.0 * real'(job.threshold) / 16.0) ok &= r.detected();
+      if (r.detected()) begin
+        ok &= magnitude(code_phase - real'(job.start_phase) - offset) <= phase_tolerance;
+        if (job.bin_count == 1) ok &= doppler_raw == 256 * longint'(center_hz);
+        else ok &= magnitude(doppler - sat_doppler) <= 100.0;
+        if (job.fine) ok &= r.fine_valid() && magnitude(doppler + fine - sat_doppler) <= 20.0;
+      end
       sx_tb_log::check("satellite found", ok, $sformatf(
                        "client %0d job %0d from %0d step %0d: detected %0d bin %0d phase index %0d refined %0.3f Doppler %0.1f fine %0d %0.1f, expected bin %0d phase %0.3f Doppler %0.1f",
                        e.client,

@@ -116,6 +116,8 @@ one unit, and `make coverage` measures line coverage over the test list.
 | start delay of a job queued by an idle client | 13,202 cycles | one maximal job | `make test` (search_unit) |
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,965 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200) |
+| victim's share of search time over its 200 jobs against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.989 and 0.989, with 202 picks and 203 capture decisions as the rules give them | at least 0.500 and 0.750 | `make test` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
+| worst start delay of a victim job in the same runs, three jobs queued | 9,721,713 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200_cancel) |
 | discriminator and loop update per interval in a 95-interval burst | 72 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
 | planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |

@@ -172,7 +172,7 @@ measurement, which takes about 20 hours of wall time.
 (weights 3 for client 0 and 1 for client 1) have client 1 submit maximal jobs
 and cancel its oldest one every 100,000 cycles, so its running job stops soon
 after dispatch while its charge stands. Client 0 then runs long bursts on its
-own snapshot, and its 200 jobs fit in about 20 ms. Its share of search time
+own snapshot, and its 200 jobs fit in about 25 ms. Its share of search time
 must reach its weight and may exceed it, since client 1 leaves the engine
 almost idle in its turns. The value of these runs lies in the 200 picks and
 captures that are checked against the rules with the real datapath.

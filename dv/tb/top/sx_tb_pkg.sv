@@ -19,4 +19,5 @@ package sx_tb_pkg;
   `include "sx_tb_tests_sys.svh"
   `include "sx_tb_tests_mode.svh"
   `include "sx_tb_tests_tick.svh"
+  `include "sx_tb_tests_fair.svh"
 endpackage

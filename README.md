@@ -6,7 +6,8 @@ register port, channels, code memory, quota, search queue and record ring,
 and neither can see or slow the other. All seven units are in the top level:
 the sample ingest, the scheduler, the replica and correlator engine, the code
 and carrier discriminators, the loop engine, the search engine and the client
-ports. The measurement tick is not issued yet (see the known issues).
+ports. A measurement tick of each client latches every channel's code and
+carrier state at one sample index.
 
 ```
  fe_clk_i                      clk_i (572.88 MHz)
@@ -75,6 +76,12 @@ ports. The measurement tick is not issued yet (see the known issues).
   results and loss of lock, and a 64-bit AXI4 manager with 16 bursts outstanding
   per client, in-order ring commits, halt on error and a weighted share of
   the bursts.
+- Measurement tick: a start sample index and a period of at least 1 ms per
+  client, issued when the tick's block is next to be posted, a wait mask of
+  the client's enabled channels frozen there, one latch per channel in a
+  128-entry tick store (the decimated channels corrected by 3/8 of a step),
+  invalid latches for channels in a span, and one type-1 record per masked
+  channel, built from the store at the pace the bus allows.
 
 The documents are in `doc/`: `interface.rst` (ports, registers, records,
 resets), `engine.rst`, `ingest.rst`, `scheduler.rst`, `disc.rst`,
@@ -138,9 +145,6 @@ setup slack +423 ps). No other unit has been laid out.
 
 ## Known issues
 
-- The measurement tick is not issued. There are no tick registers, the tick
-  record builder and interrupt cause 9 are unused, and findings 10 and 23
-  have no test.
 - A hand-over into a channel whose LOOP word selects closed loop is refused,
   because the loop owns the control words there. Software hands over in open
   loop and then sets LOOP.
@@ -148,8 +152,6 @@ setup slack +423 ps). No other unit has been laid out.
   clients that search at very different phase steps get shares that drift
   from their weights. A maximal job takes about 19% longer than the 112 M
   cycles of the plan for the same reason.
-- The top-level fairness test runs one job per client. The 200-job share is
-  measured only in the search unit bench with a stand-in datapath.
 - `sys_search_fair200` and `sys_search_fair200_w3` fail. The two clients take
   turns, so every job recaptures its snapshot, and 200 jobs of the victim
   need about 3.3 s of simulated time. The listed runs stop after 19 ms of

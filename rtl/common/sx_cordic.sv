@@ -82,8 +82,10 @@ module sx_cordic #(
   assign x_in = cord_t'(in_x_i) <<< Guard;
   assign y_in = cord_t'(in_y_i) <<< Guard;
 
+  // The sign tests read the top bit directly, because a compare against zero
+  // comes out of synthesis as a chain over every bit.
   always_ff @(posedge clk_i) begin
-    if (in_x_i < 0) begin
+    if (in_x_i[InW-1]) begin
       x_q[0] <= -x_in;
       y_q[0] <= -y_in;
       z_q[0] <= in_quad4_i ? angle_t'(1) << (AngleW - 1) : '0;
@@ -98,7 +100,7 @@ module sx_cordic #(
   // Micro-rotations
   for (genvar i = 0; i < Iterations; i++) begin : gen_iteration
     always_ff @(posedge clk_i) begin
-      if (y_q[i] >= 0) begin
+      if (!y_q[i][CordW-1]) begin
         x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
         y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
         z_q[i+1] <= z_q[i] + AtanTable[i];

@@ -73,12 +73,19 @@ module sx_div #(
   assign trial_diff = trial - {1'b0, den_q};
   assign quot_bit   = !trial_diff[DenW];
 
+  // The overflow test waits for the first step, where the operands come from
+  // flops, because the request arrives late from the other unit.
+  always_ff @(posedge clk_i) begin
+    if (busy_q && count_q == '0) begin
+      overflow_q <= rem_q >= den_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      den_q      <= req_den_i;
-      rem_q      <= DenW'(req_num_i[NumW-1-:HighW]);
-      quot_q     <= req_num_i[QuotW-1:0];
-      overflow_q <= DenW'(req_num_i[NumW-1-:HighW]) >= req_den_i;
+      den_q  <= req_den_i;
+      rem_q  <= DenW'(req_num_i[NumW-1-:HighW]);
+      quot_q <= req_num_i[QuotW-1:0];
     end else if (busy_q) begin
       rem_q  <= quot_bit ? trial_diff[DenW-1:0] : trial[DenW-1:0];
       quot_q <= {quot_q[QuotW-2:0], quot_bit};
@@ -92,7 +99,7 @@ module sx_div #(
   `SX_ASSERT_KNOWN(ReadyKnown, req_ready_o)
   `SX_ASSERT_KNOWN(ResponseKnown, rsp_valid_o)
   `SX_ASSERT(NoAcceptWhileBusy, busy_q |-> !ready_q)
-  `SX_ASSERT(RemainderBelowDivisor, busy_q && !overflow_q |-> rem_q < den_q)
+  `SX_ASSERT(RemainderBelowDivisor, busy_q && count_q != '0 && !overflow_q |-> rem_q < den_q)
   `SX_ASSERT(AnswerAfterQuotW, accept |-> ##(QuotW+1) rsp_valid_o)
   `SX_ASSERT(RequestKnown, req_valid_i && req_ready_o |-> !$isunknown({req_num_i, req_den_i}))
 

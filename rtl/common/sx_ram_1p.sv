@@ -97,6 +97,8 @@ module sx_ram_1p #(
     localparam int unsigned RowWidth = Rows > 1 ? $clog2(Rows) : 1;
     localparam int unsigned WideAddrWidth = RowWidth + MacroAddrWidth;
     localparam int unsigned WideWidth = Columns * MacroWidth;
+    localparam int unsigned SliceWidth = 16;
+    localparam int unsigned Slices = (Width + SliceWidth - 1) / SliceWidth;
 
     logic [WideAddrWidth-1:0] addr_wide;
     logic [MacroAddrWidth-1:0] macro_addr;
@@ -104,8 +106,8 @@ module sx_ram_1p #(
     logic [Rows-1:0] row_enable;
     logic [WideWidth-1:0] wdata_wide;
     logic [Rows-1:0][WideWidth-1:0] rdata_rows;
-    logic read_q;
-    logic [RowWidth-1:0] read_row_q;
+    logic [Slices-1:0] read_q;
+    logic [Slices-1:0][RowWidth-1:0] read_row_q;
     logic [Width-1:0] hold_q;
 
     // Address split
@@ -158,21 +160,33 @@ module sx_ram_1p #(
       end
     end
 
-    // Read hold
-    // The macro output is only valid in the cycle after a read, so we keep a
-    // copy for the cycles that follow. read_q has no reset because rdata_o is
-    // undefined before the first read anyway.
-    always_ff @(posedge clk_i) begin
-      read_q <= req_i && !we_i;
-      if (req_i && !we_i) begin
-        read_row_q <= row;
+    // Read select, one copy per output slice
+    // Each slice of the output mux has its own copy of the select flops, which
+    // keeps their fanout small before placement. The keep attribute stops
+    // synthesis from merging the copies back into one.
+    for (genvar s = 0; s < Slices; s++) begin : gen_slice
+      localparam int unsigned Low = s * SliceWidth;
+      localparam int unsigned Bits = Width - Low < SliceWidth ? Width - Low : SliceWidth;
+
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        read_q[s] <= req_i && !we_i;
+        if (req_i && !we_i) begin
+          read_row_q[s] <= row;
+        end
       end
-      if (read_q) begin
-        hold_q <= rdata_o;
-      end
+
+      assign rdata_o[Low+:Bits] = read_q[s] ? rdata_rows[read_row_q[s]][Low+:Bits] : hold_q[Low+:Bits];
     end
 
-    assign rdata_o = read_q ? rdata_rows[read_row_q][Width-1:0] : hold_q;
+    // Read hold
+    // The macro output is only promised in the cycle after a read, so the
+    // output is copied every cycle and shown again until the next read. The
+    // select flops have no reset because the output is undefined before the
+    // first read anyway.
+    always_ff @(posedge clk_i) begin
+      hold_q <= rdata_o;
+    end
 `endif
   end else begin : gen_flops
     logic [Width-1:0] mem_q[Depth];

@@ -73,7 +73,7 @@ module sx_corr_prep
   visit_t visit_q;
   nco_t nco;
   nco_t nco_d;
-  block_t first_block_q;
+  block_t fill_block_q;
   block_t ahead;
   logic noop_q;
   logic span_q;
@@ -154,12 +154,19 @@ module sx_corr_prep
   assign accept = visit_valid_i && visit_ready_o;
 
   // Ring check of blocks b0 .. b1
+  // The fill block is taken one cycle late to keep the ingest's output off
+  // this subtraction. The visit was posted several cycles before this check,
+  // and the one-block margin below covers the extra cycle.
+  always_ff @(posedge clk_i) begin
+    fill_block_q <= fill_block_i;
+  end
+
   always_comb begin
     block_t behind;
     logic [11:0] low;
     logic [3:0] slot;
 
-    behind = fill_block_i - visit_q.block;
+    behind = fill_block_q - visit_q.block;
     readable = behind != '0 && behind <= block_t'(ReadableBehind) + 1'b1 - block_t'(visit_blocks_q);
     for (int unsigned j = 0; j < 4; j++) begin
       low  = visit_q.block[11:0] - 12'(j);
@@ -337,8 +344,22 @@ module sx_corr_prep
 
   // Blocks from b0 to the channel's next block, negative for a no-op. A short
   // visit starts at the next block when that lies one to three blocks into
-  // the group.
-  assign ahead = first_block_q - nco_d.next_block;
+  // the group. b0 is three blocks before the visit's block for a decimated
+  // group, and we fold that offset into one carry-save step, so the sum
+  // b + ~next + (1 or -2) needs a single carry chain.
+  always_comb begin
+    block_t next_inverted;
+    block_t offset;
+    block_t partial;
+    block_t carries;
+
+    next_inverted = ~nco_d.next_block;
+    offset = visit_q.cfg.decim ? -block_t'(2) : block_t'(1);
+    partial = visit_q.block ^ next_inverted ^ offset;
+    carries = (visit_q.block & next_inverted) | (visit_q.block & offset) |
+        (next_inverted & offset);
+    ahead = partial + (carries << 1);
+  end
   assign short_start = visit_q.short_group && visit_q.cfg.decim &&
       ahead[BlockW-1:2] == '1 && ahead[1:0] != '0;
 
@@ -379,7 +400,6 @@ module sx_corr_prep
   always_ff @(posedge clk_i) begin
     if (accept) begin
       visit_q <= visit_i;
-      first_block_q <= visit_i.cfg.decim ? visit_i.block - block_t'(3) : visit_i.block;
     end else begin
       visit_q.nco <= nco_d;
     end

@@ -107,6 +107,8 @@ module sx_disc_code
   logic inner_right_q;
   node_t edge_sum_right_q;
   node_t edge_sum_left_q;
+  env_t next_right_q;
+  env_t next_left_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && start_i) begin
@@ -123,6 +125,8 @@ module sx_disc_code
       inner_right_q <= env_up > env_down || (env_up == env_down && peak_tap_i < 4'(Prompt));
       edge_sum_right_q <= node_t'(env_right_inner) + node_t'(env_right);
       edge_sum_left_q <= node_t'(env_left_inner) + node_t'(env_left);
+      next_right_q <= tap(env_i, right_in - 4'd1);
+      next_left_q <= tap(env_i, left_in + 4'd1);
     end
   end
 
@@ -133,11 +137,6 @@ module sx_disc_code
   logic virtual_left_q;
   logic outer_q;
   node_t virtual_node_q;
-  env_t env_next_right;
-  env_t env_next_left;
-
-  assign env_next_right = tap(env_i, right_q - 4'd1);
-  assign env_next_left  = tap(env_i, left_q + 4'd1);
 
   always_ff @(posedge clk_i) begin
     if (state_q == StSide) begin
@@ -175,8 +174,8 @@ module sx_disc_code
         case_q <= inner_right_q ? 4'd5 : 4'd6;
         low_q  <= inner_right_q ? peak_tap_i : peak_tap_i - 4'd1;
       end
-      virtual_node_q <= on_right_q ? edge_sum_right_q - node_t'(env_next_right) :
-          edge_sum_left_q - node_t'(env_next_left);
+      virtual_node_q <= on_right_q ? edge_sum_right_q - node_t'(next_right_q) :
+          edge_sum_left_q - node_t'(next_left_q);
     end
   end
 

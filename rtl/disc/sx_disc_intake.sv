@@ -1,7 +1,7 @@
 // Coherent intake of the discriminator. Dumps wait in two slots and
 // are taken one at a time: we reduce the epoch count modulo K four bits per
-// cycle, read the channel's accumulating entry, decide whether the dump
-// continues, starts or misses an interval, and write the sums back. Each
+// cycle, read the channel's accumulating entry into a register, decide whether
+// the dump continues, starts or misses an interval, and write the sums back. Each
 // channel has two entries, so a finished interval can wait for the update
 // stage while the next one accumulates.
 
@@ -44,6 +44,7 @@ module sx_disc_intake
     StMod,
     StRead,
     StCheck,
+    StCompare,
     StDecide,
     StWrite
   } state_e;
@@ -61,14 +62,13 @@ module sx_disc_intake
   dump_t slot_q[2];
   // The span flag, the skipped count and the raw-record flag are the port's
   // verilator lint_off UNUSEDSIGNAL
-  dump_t work;
+  dump_t work_q;
   // verilator lint_on UNUSEDSIGNAL
 
   assign fifo_in_valid  = dump_valid_i && enabled_i[dump_i.chan];
   assign dump_taken     = fifo_in_valid && slot_count_q != 2'd2;
   assign dump_lost      = fifo_in_valid && slot_count_q == 2'd2;
   assign fifo_out_valid = slot_count_q != 2'd0;
-  assign work           = slot_q[read_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,7 +100,16 @@ module sx_disc_intake
   logic [4:0] rem_d;
   logic [5:0] interval;
 
-  assign interval = interval_len(work.trk.coh_k);
+  // Head slot copy
+  // We copy the head slot while idle, so the slot select drives one register
+  // instead of every adder below.
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIdle) begin
+      work_q <= slot_q[read_slot_q];
+    end
+  end
+
+  assign interval = interval_len(work_q.trk.coh_k);
 
   function automatic logic [4:0] mod_step(logic [4:0] rem, logic bit_in, logic [5:0] len);
     logic [5:0] trial;
@@ -111,7 +120,7 @@ module sx_disc_intake
   // Four restoring steps, most significant bits first
   always_comb begin
     logic [ModBitsPerCycle-1:0] bits;
-    bits  = work.epoch[EpochW-1-ModBitsPerCycle*mod_count_q-:ModBitsPerCycle];
+    bits  = work_q.epoch[EpochW-1-ModBitsPerCycle*mod_count_q-:ModBitsPerCycle];
     rem_d = rem_q;
     for (int step = ModBitsPerCycle - 1; step >= 0; step--) begin
       rem_d = mod_step(rem_d, bits[step], interval);
@@ -124,7 +133,8 @@ module sx_disc_intake
       StIdle: if (fifo_out_valid) state_d = StMod;
       StMod: if (mod_count_q == ModCountW'(ModCycles - 1)) state_d = StRead;
       StRead: state_d = StCheck;
-      StCheck: state_d = StDecide;
+      StCheck: state_d = StCompare;
+      StCompare: state_d = StDecide;
       StDecide: state_d = StWrite;
       StWrite: state_d = StIdle;
       default: state_d = StIdle;
@@ -157,7 +167,7 @@ module sx_disc_intake
   logic [CohAddrW-1:0] work_addr;
   logic [CohAddrW-1:0] work_addr_q;
 
-  assign chan      = work.chan;
+  assign chan      = work_q.chan;
   assign work_addr = {bank_q[chan], chan};
 
   // The entry's address is taken during StMod, as the bank lookup is too slow
@@ -198,20 +208,24 @@ module sx_disc_intake
       .wr_data_i(write_data_q)
   );
 
-  // Interval decision on the entry read in StRead, over two cycles
-  coh_entry_t stored;
+  // Interval decision on the entry read in StRead, registered in StCheck
+  coh_entry_t stored_q;
   logic [EpochW-1:0] since_start_q;
   logic same_gen_q;
   logic continues_q;
   logic starts_q;
   logic finishes_q;
 
-  assign stored = coh_entry_t'(ram_rd_data);
-
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
-      since_start_q <= work.epoch - stored.start_epoch;
-      same_gen_q    <= open_q[chan] && stored.gen == work.gen;
+      stored_q <= coh_entry_t'(ram_rd_data);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCompare) begin
+      since_start_q <= work_q.epoch - stored_q.start_epoch;
+      same_gen_q    <= open_q[chan] && stored_q.gen == work_q.gen;
     end
   end
 
@@ -224,7 +238,7 @@ module sx_disc_intake
       logic continues;
       logic starts;
       continues = same_gen_q && since_start_q < EpochW'(interval);
-      starts = !continues && rem_q == work.trk.coh_offset;
+      starts = !continues && rem_q == work_q.trk.coh_offset;
       continues_q <= continues;
       starts_q <= starts;
       finishes_q <= continues ? since_start_q == EpochW'(interval - 1'b1) :
@@ -232,33 +246,33 @@ module sx_disc_intake
     end
   end
 
-  // New sums, built in StWrite from the entry that the RAM still holds
+  // New sums, built in StWrite from the registered entry
   always_comb begin
-    ram_wr_data = stored;
+    ram_wr_data = stored_q;
     for (int tap = 0; tap < NumCorr; tap++) begin
       if (starts_q) begin
-        ram_wr_data.coh[tap].i = CohW'(work.corr[tap].i);
-        ram_wr_data.coh[tap].q = CohW'(work.corr[tap].q);
+        ram_wr_data.coh[tap].i = CohW'(work_q.corr[tap].i);
+        ram_wr_data.coh[tap].q = CohW'(work_q.corr[tap].q);
       end else begin
-        ram_wr_data.coh[tap].i = stored.coh[tap].i + CohW'(work.corr[tap].i);
-        ram_wr_data.coh[tap].q = stored.coh[tap].q + CohW'(work.corr[tap].q);
+        ram_wr_data.coh[tap].i = stored_q.coh[tap].i + CohW'(work_q.corr[tap].i);
+        ram_wr_data.coh[tap].q = stored_q.coh[tap].q + CohW'(work_q.corr[tap].q);
       end
     end
     if (starts_q) begin
-      ram_wr_data.gen         = work.gen;
-      ram_wr_data.start_epoch = work.epoch;
-      ram_wr_data.taps_n      = work.taps_n;
-      ram_wr_data.invalid     = work.invalid;
-      ram_wr_data.saturated   = work.saturated;
+      ram_wr_data.gen         = work_q.gen;
+      ram_wr_data.start_epoch = work_q.epoch;
+      ram_wr_data.taps_n      = work_q.taps_n;
+      ram_wr_data.invalid     = work_q.invalid;
+      ram_wr_data.saturated   = work_q.saturated;
     end else begin
-      ram_wr_data.invalid = stored.invalid || work.invalid || lost_q[chan] ||
-          work.taps_n != stored.taps_n;
-      ram_wr_data.saturated = stored.saturated || work.saturated;
+      ram_wr_data.invalid = stored_q.invalid || work_q.invalid || lost_q[chan] ||
+          work_q.taps_n != stored_q.taps_n;
+      ram_wr_data.saturated = stored_q.saturated || work_q.saturated;
     end
-    ram_wr_data.client    = work.client;
-    ram_wr_data.trk       = work.trk;
-    ram_wr_data.carr_freq = work.carr_freq;
-    ram_wr_data.code_rate = work.code_rate;
+    ram_wr_data.client    = work_q.client;
+    ram_wr_data.trk       = work_q.trk;
+    ram_wr_data.carr_freq = work_q.carr_freq;
+    ram_wr_data.code_rate = work_q.code_rate;
   end
 
   logic writing;
@@ -366,7 +380,7 @@ module sx_disc_intake
   `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
   `SX_ASSERT(AddressStillCurrent, state_q == StWrite |-> work_addr_q == work_addr)
   `SX_ASSERT(NoReadOfPendingWrite, write_q && ram_rd_en |-> ram_rd_addr != write_addr_q)
-  `SX_ASSERT(EntryHeld, state_q == StDecide || state_q == StWrite |-> !$past(ram_rd_en))
+  `SX_ASSERT(EntryFromOwnRead, state_q == StCheck |-> $past(ram_rd_en && ram_rd_addr == work_addr_q))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
 
 endmodule

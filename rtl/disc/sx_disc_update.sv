@@ -42,6 +42,7 @@ module sx_disc_update
   localparam logic [15:0] InverseGain = 16'd39797;
   localparam int unsigned GainShift = 16;
   localparam int unsigned HalfW = (UW + 1) / 2;
+  localparam int unsigned HalfMantW = MantW / 2;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -118,6 +119,8 @@ module sx_disc_update
   logic [3:0] shift_q;
   logic signed [MantW-1:0] mant_i_q;
   logic signed [MantW-1:0] mant_q_q;
+  logic signed [MantW+HalfMantW-1:0] high_q[4];
+  logic signed [MantW+HalfMantW:0] low_q[4];
   logic signed [2*MantW-1:0] product_q[4];
   logic signed [CordInW-1:0] cross_q;
   logic signed [CordInW-1:0] dot_q;
@@ -143,10 +146,21 @@ module sx_disc_update
     shift_q <= norm_shift(larger_q);
     mant_i_q <= MantW'(prompt_i >>> shift_q);
     mant_q_q <= MantW'(prompt_q >>> shift_q);
-    product_q[0] <= prev_q.i * mant_q_q;
-    product_q[1] <= prev_q.q * mant_i_q;
-    product_q[2] <= prev_q.i * mant_i_q;
-    product_q[3] <= prev_q.q * mant_q_q;
+  end
+
+  // Cross and dot products, each from two half products
+  logic signed [MantW-1:0] factor_prev[4];
+  logic signed [MantW-1:0] factor_mant[4];
+
+  assign factor_prev = '{prev_q.i, prev_q.q, prev_q.i, prev_q.q};
+  assign factor_mant = '{mant_q_q, mant_i_q, mant_i_q, mant_q_q};
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 4; k++) begin
+      high_q[k] <= factor_prev[k] * $signed(factor_mant[k][MantW-1:HalfMantW]);
+      low_q[k] <= factor_prev[k] * $signed({1'b0, factor_mant[k][HalfMantW-1:0]});
+      product_q[k] <= ((2 * MantW)'(high_q[k]) <<< HalfMantW) + (2 * MantW)'(low_q[k]);
+    end
     cross_q <= CordInW'(product_q[0]) - CordInW'(product_q[1]);
     dot_q <= CordInW'(product_q[2]) + CordInW'(product_q[3]);
   end

@@ -3,7 +3,8 @@
 // in place by a radix-2 decimation-in-time FFT of seven stages, one butterfly
 // every two cycles, halving at each stage. The odd words are the zero padding,
 // which the first stage reads as zero. A scan then finds the largest bin and
-// reads the powers of its two neighbours.
+// reads the powers of its two neighbours. RAM words are registered before use,
+// and every multiply is split into two half products and their sum.
 
 `include "sx_assert.svh"
 
@@ -39,7 +40,12 @@ module sx_search_fft
   localparam int unsigned WordW = 2 * SubW;
   localparam int unsigned HalfW = WordW / 2;
   localparam int unsigned NormTop = 14;
-  localparam int unsigned Depth = 6;
+  localparam int unsigned Depth = 8;
+  localparam int unsigned TwLowW = TwW / 2;
+  localparam int unsigned PartW = DataW + TwLowW + 1;
+  localparam int unsigned SqLowW = DataW / 2;
+  localparam int unsigned SqPartW = 2 * DataW - SqLowW + 1;
+  localparam int unsigned ScanDepth = 5;
 
   typedef enum logic [2:0] {
     FftIdle,
@@ -59,6 +65,12 @@ module sx_search_fft
     logic signed [DataW-1:0] re;
     logic signed [DataW-1:0] im;
   } point_t;
+
+  // Two half products of one multiply, high twiddle byte and low byte
+  typedef struct packed {
+    logic signed [PartW-1:0] high;
+    logic signed [PartW-1:0] low;
+  } part_t;
 
   typedef struct packed {
     logic             valid;
@@ -336,10 +348,16 @@ module sx_search_fft
     return w;
   endfunction
 
-  function automatic logic [2*DataW-1:0] square(logic signed [DataW-1:0] v);
-    logic signed [2*DataW-1:0] wide;
-    wide = (2 * DataW)'(v);
-    return wide * wide;
+  // Half products b * w_high and b * w_low, with w = w_high * 2^8 + w_low
+  function automatic part_t half_products(logic signed [DataW-1:0] b, logic signed [TwW-1:0] w);
+    part_t p;
+    p.high = PartW'(b * $signed(w[TwW-1:TwLowW]));
+    p.low  = PartW'(b * $signed({1'b0, w[TwLowW-1:0]}));
+    return p;
+  endfunction
+
+  function automatic logic signed [ProdW-1:0] join_products(part_t p);
+    return (ProdW'(p.high) <<< TwLowW) + ProdW'(p.low);
   endfunction
 
   function automatic logic [AddrW-1:0] bit_reverse(logic [AddrW-1:0] a);
@@ -376,10 +394,16 @@ module sx_search_fft
   tag_t launch;
 
   // Datapath registers
+  logic [WordW-1:0] rd_q;
   point_t a1_q;
   point_t a2_q;
   point_t a3_q;
+  point_t a4_q;
   twiddle_t w_q;
+  part_t rr_part_q;
+  part_t ii_part_q;
+  part_t ri_part_q;
+  part_t ir_part_q;
   logic signed [ProdW-1:0] rr_q;
   logic signed [ProdW-1:0] ii_q;
   logic signed [ProdW-1:0] ri_q;
@@ -391,10 +415,13 @@ module sx_search_fft
   point_t y_hold_q;
 
   // Scan pipeline
-  logic [2:0] scan_valid_q;
-  logic [AddrW-1:0] scan_addr1_q;
-  logic [AddrW-1:0] scan_addr2_q;
-  logic [AddrW-1:0] scan_addr3_q;
+  logic [ScanDepth-1:0] scan_valid_q;
+  logic [ScanDepth-1:0][AddrW-1:0] scan_addr_q;
+  logic [ScanDepth-1:0] side_tag_q;
+  logic signed [SqPartW-1:0] sq_re_high_q;
+  logic signed [SqPartW-1:0] sq_re_low_q;
+  logic signed [SqPartW-1:0] sq_im_high_q;
+  logic signed [SqPartW-1:0] sq_im_low_q;
   logic [2*DataW-1:0] sq_re_q;
   logic [2*DataW-1:0] sq_im_q;
   logic [PowW-1:0] power_q;
@@ -402,9 +429,6 @@ module sx_search_fft
   logic [AddrW-1:0] best_bin_q;
   logic [PowW-1:0] minus_q;
   logic [PowW-1:0] plus_q;
-  logic side_tag1_q;
-  logic side_tag2_q;
-  logic side_tag3_q;
   logic sides_q;
 
   // RAM ports
@@ -498,47 +522,59 @@ module sx_search_fft
     endcase
   end
 
+  // RAM word register
+  always_ff @(posedge clk_i) begin
+    rd_q <= rd_data;
+  end
+
   // Butterfly arithmetic
   always_comb begin
-    a_in = unpack(rd_data[DataW-1:0], rd_data[HalfW+DataW-1:HalfW]);
-    if (tag_q[0].first) begin
-      a_in.re = DataW'(($signed(rd_data[SubW-1:0]) <<< raise_q) >>> shift_q);
-      a_in.im = DataW'(($signed(rd_data[HalfW+SubW-1:HalfW]) <<< raise_q) >>> shift_q);
+    a_in = unpack(rd_q[DataW-1:0], rd_q[HalfW+DataW-1:HalfW]);
+    if (tag_q[1].first) begin
+      a_in.re = DataW'(($signed(rd_q[SubW-1:0]) <<< raise_q) >>> shift_q);
+      a_in.im = DataW'(($signed(rd_q[HalfW+SubW-1:HalfW]) <<< raise_q) >>> shift_q);
     end
-    b_in = tag_q[1].first ? '0 : unpack(rd_data[DataW-1:0], rd_data[HalfW+DataW-1:HalfW]);
+    b_in = tag_q[2].first ? '0 : unpack(rd_q[DataW-1:0], rd_q[HalfW+DataW-1:HalfW]);
     t_re_full = (ProdW + 1)'(rr_q) - (ProdW + 1)'(ii_q) + (ProdW + 1)'(1 << (TwFrac - 1));
     t_im_full = (ProdW + 1)'(ri_q) + (ProdW + 1)'(ir_q) + (ProdW + 1)'(1 << (TwFrac - 1));
-    sum_re = (DataW + 2)'(a3_q.re) + (DataW + 2)'(tr_q);
-    sum_im = (DataW + 2)'(a3_q.im) + (DataW + 2)'(ti_q);
-    dif_re = (DataW + 2)'(a3_q.re) - (DataW + 2)'(tr_q);
-    dif_im = (DataW + 2)'(a3_q.im) - (DataW + 2)'(ti_q);
-    scan_point = unpack(rd_data[DataW-1:0], rd_data[HalfW+DataW-1:HalfW]);
+    sum_re = (DataW + 2)'(a4_q.re) + (DataW + 2)'(tr_q);
+    sum_im = (DataW + 2)'(a4_q.im) + (DataW + 2)'(ti_q);
+    dif_re = (DataW + 2)'(a4_q.re) - (DataW + 2)'(tr_q);
+    dif_im = (DataW + 2)'(a4_q.im) - (DataW + 2)'(ti_q);
+    scan_point = unpack(rd_q[DataW-1:0], rd_q[HalfW+DataW-1:HalfW]);
   end
 
   always_ff @(posedge clk_i) begin
-    if (tag_q[0].valid) begin
-      a1_q <= a_in;
-      w_q  <= twiddle(tag_q[0].tw);
-    end
     if (tag_q[1].valid) begin
-      a2_q <= a1_q;
-      rr_q <= b_in.re * w_q.re;
-      ii_q <= b_in.im * w_q.im;
-      ri_q <= b_in.re * w_q.im;
-      ir_q <= b_in.im * w_q.re;
+      a1_q <= a_in;
+      w_q  <= twiddle(tag_q[1].tw);
     end
     if (tag_q[2].valid) begin
+      a2_q <= a1_q;
+      rr_part_q <= half_products(b_in.re, w_q.re);
+      ii_part_q <= half_products(b_in.im, w_q.im);
+      ri_part_q <= half_products(b_in.re, w_q.im);
+      ir_part_q <= half_products(b_in.im, w_q.re);
+    end
+    if (tag_q[3].valid) begin
       a3_q <= a2_q;
+      rr_q <= join_products(rr_part_q);
+      ii_q <= join_products(ii_part_q);
+      ri_q <= join_products(ri_part_q);
+      ir_q <= join_products(ir_part_q);
+    end
+    if (tag_q[4].valid) begin
+      a4_q <= a3_q;
       tr_q <= (DataW + 1)'(t_re_full >>> TwFrac);
       ti_q <= (DataW + 1)'(t_im_full >>> TwFrac);
     end
-    if (tag_q[3].valid) begin
+    if (tag_q[5].valid) begin
       x_q.re <= DataW'(sum_re >>> 1);
       x_q.im <= DataW'(sum_im >>> 1);
       y_q.re <= DataW'(dif_re >>> 1);
       y_q.im <= DataW'(dif_im >>> 1);
     end
-    if (tag_q[4].valid) begin
+    if (tag_q[6].valid) begin
       y_hold_q <= y_q;
     end
   end
@@ -552,56 +588,55 @@ module sx_search_fft
       wr_en   = 1'b1;
       wr_addr = bit_reverse({1'b0, sub_index_i});
       wr_data = {HalfW'(sub_q_i), HalfW'(sub_i_i)};
-    end else if (tag_q[4].valid) begin
+    end else if (tag_q[6].valid) begin
       wr_en   = 1'b1;
-      wr_addr = tag_q[4].addr_a;
+      wr_addr = tag_q[6].addr_a;
       wr_data = pack(x_q);
-    end else if (tag_q[5].valid) begin
+    end else if (tag_q[7].valid) begin
       wr_en   = 1'b1;
-      wr_addr = tag_q[5].addr_b;
+      wr_addr = tag_q[7].addr_b;
       wr_data = pack(y_hold_q);
     end
   end
 
   // Scan for the largest bin, then the powers of its neighbours
+  // Each square is v * v_high * 2^9 + v * v_low, summed a cycle later.
   always_ff @(posedge clk_i) begin
-    sq_re_q <= square(scan_point.re);
-    sq_im_q <= square(scan_point.im);
+    sq_re_high_q <= SqPartW'(scan_point.re * $signed(scan_point.re[DataW-1:SqLowW]));
+    sq_re_low_q <= SqPartW'(scan_point.re * $signed({1'b0, scan_point.re[SqLowW-1:0]}));
+    sq_im_high_q <= SqPartW'(scan_point.im * $signed(scan_point.im[DataW-1:SqLowW]));
+    sq_im_low_q <= SqPartW'(scan_point.im * $signed({1'b0, scan_point.im[SqLowW-1:0]}));
+    sq_re_q <= ((2 * DataW)'(sq_re_high_q) << SqLowW) + (2 * DataW)'(sq_re_low_q);
+    sq_im_q <= ((2 * DataW)'(sq_im_high_q) << SqLowW) + (2 * DataW)'(sq_im_low_q);
     power_q <= PowW'(sq_re_q) + PowW'(sq_im_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_valid_q <= '0;
-      scan_addr1_q <= '0;
-      scan_addr2_q <= '0;
-      scan_addr3_q <= '0;
-      side_tag1_q  <= 1'b0;
-      side_tag2_q  <= 1'b0;
-      side_tag3_q  <= 1'b0;
+      scan_addr_q  <= '0;
+      side_tag_q   <= '0;
       best_q       <= '0;
       best_bin_q   <= '0;
       minus_q      <= '0;
       plus_q       <= '0;
     end else begin
-      scan_valid_q <= {scan_valid_q[1:0], rd_en && (state_q == FftScan || state_q == FftSides)};
-      scan_addr1_q <= rd_addr;
-      scan_addr2_q <= scan_addr1_q;
-      scan_addr3_q <= scan_addr2_q;
-      side_tag1_q  <= state_q == FftSides && side_q == 2'd1;
-      side_tag2_q  <= side_tag1_q;
-      side_tag3_q  <= side_tag2_q;
+      scan_valid_q <= {
+        scan_valid_q[ScanDepth-2:0], rd_en && (state_q == FftScan || state_q == FftSides)
+      };
+      scan_addr_q <= {scan_addr_q[ScanDepth-2:0], rd_addr};
+      side_tag_q <= {side_tag_q[ScanDepth-2:0], state_q == FftSides && side_q == 2'd1};
       if (start_i && state_q == FftIdle) begin
         best_q     <= '0;
         best_bin_q <= '0;
-      end else if (scan_valid_q[2] && !sides_q) begin
+      end else if (scan_valid_q[ScanDepth-1] && !sides_q) begin
         // Ties keep the lower bin
         if (power_q > best_q) begin
           best_q     <= power_q;
-          best_bin_q <= scan_addr3_q;
+          best_bin_q <= scan_addr_q[ScanDepth-1];
         end
-      end else if (scan_valid_q[2]) begin
-        if (side_tag3_q) begin
+      end else if (scan_valid_q[ScanDepth-1]) begin
+        if (side_tag_q[ScanDepth-1]) begin
           plus_q <= power_q;
         end else begin
           minus_q <= power_q;

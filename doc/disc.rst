@@ -51,9 +51,10 @@ accumulates while the other may hold a finished interval that waits for the
 update stage. Per-channel flops say which entry accumulates, whether an
 interval is open and whether a finished one is pending.
 
-Dumps enter two slots and are taken one at a time. The intake spends 13
+Dumps enter two slots and are taken one at a time. The intake spends 14
 cycles on a dump: eight to reduce the epoch count modulo ``K``, then a read,
-two cycles to decide, and the ten additions with the write. So it keeps up
+a cycle that registers the stored entry, two cycles to decide, and the ten
+additions with the write. So it keeps up
 with one dump per visit (36 cycles) with room to spare, and the slots absorb
 dumps that come closer together.
 
@@ -93,7 +94,7 @@ Update stage
 ------------
 
 The update stage takes one queued interval at a time, oldest first. It needs
-72 cycles per interval when the divider is free and 33 more when it has to
+73 cycles per interval when the divider is free and 33 more when it has to
 wait for a divide of the loop engine, so a burst of 95 intervals in one round
 clears in 7,000 to 10,000 cycles while the loop engine keeps up. The queue
 holds all 128 channels, and the sums stay in their RAM entry until the update
@@ -362,9 +363,9 @@ Timing
 ======================================  ===============================
 item                                    cycles
 ======================================  ===============================
-intake, per dump                        13
-update, per interval, divider free      72
-update, waiting for one loop divide     105
+intake, per dump                        14
+update, per interval, divider free      73
+update, waiting for one loop divide     106
 divide                                  33 after acceptance
 CORDIC latency                          20, one vector per cycle
 ======================================  ===============================

@@ -66,15 +66,35 @@ Job cost and round robin
 ------------------------
 
 A job's cost is counted in grid steps of one Doppler bin, one block of 64 code
-phases and one millisecond, which take 10,230 cycles each:
+phases and one millisecond, which take 10,230 cycles each. Every pass also
+spends ``63 * step + 100`` cycles filling the replica delay line and setting
+up, which we charge in 1/64 of a step. With ``cells = bins * ceil(phases /
+64)`` and the step in decimated samples:
 
-``cost = bins * ceil(phases / 64) * sums + 32 + (448 if it captures)``
+=============  ================================================================
+term           value
+=============  ================================================================
+per pass       ``p = ceil((63 * step + 100) * 205 / 2^15)``, in 1/64 step
+fill           ``ceil((cells + 4) * p / 64)``
+cost           ``cells * sums + 32 + fill + (448 if it captures)``
+=============  ================================================================
 
 The 448 steps stand for the 4.58 M-cycle capture and the 32 for refinement
-and fine frequency. A maximal job (41 bins, 2,048 phases, 8 sums, capture)
-costs 10,976 steps, about 112 M cycles. A client's quantum is its weight times
-10,976, with a weight of zero taken as one, so every quantum covers a maximal
-job.
+and fine frequency. The ``cells + 4`` passes are the grid, three refinement
+passes and the fine pass, and ``205 / 2^15`` is ``64 / 10,230`` to within
+0.002%. For example, a job of 5 bins, 256 phases and 2 sums at step 2 has
+20 cells, ``p = ceil(226 * 205 / 32,768) = 2`` (rounded up from 1.41),
+a fill of ``ceil(24 * 2 / 64) = 1`` and a cost of 73 without a capture. A
+maximal job (41 bins, 2,048 phases, 8 sums, step 255, capture) has ``p =
+102`` and a fill of 2,098 steps, so it costs 13,074 steps, about 134 M cycles.
+A client's quantum is its weight times 13,074, with a weight of zero taken as
+one, so every quantum covers a maximal job.
+
+The queue prices a new job in a pipeline of six cycles after the submit and
+stores the cost with the job. The job cannot become its client's head before
+then, so for the round robin a job counts as queued six cycles after its
+submit is accepted. The cost of a served job is taken off the deficit in the
+cycle after the pick, while the job is being issued.
 
 Each client has a signed deficit, zero after reset. The rules are:
 
@@ -95,7 +115,7 @@ soon as the job in service ends, that is within one maximal job.
 
 For example, with weights 1 and 1 and both clients backlogged with jobs of
 cost 6,000, client 0 is served (deficit -6,000), then client 1 (-6,000). Both
-now gain 10,976 (4,976 each), client 0 is served (-1,024), then client 1, and
+now gain 13,074 (7,074 each), client 0 is served (1,074), then client 1, and
 so on.
 
 Snapshot tags
@@ -143,8 +163,11 @@ place, one butterfly every two cycles (one read and one write port). Data are
 for ``t`` = 0 to 63 are a constant table in 2^-14, rounded to the nearest
 integer. Each butterfly forms ``t = b * w`` rounded to the nearest 2^-14 and
 writes ``(a + t) >> 1`` and ``(a - t) >> 1``, so the output is the transform
-divided by 128. A stage waits for the previous one to be written back. The
-whole transform takes about 950 cycles.
+divided by 128. A stage waits for the previous one to be written back. Every
+RAM word is registered before use and every multiply is split into two half
+products and their sum, so a butterfly takes eight cycles from its first read
+to its last write. The transform with the scan and the two neighbours takes
+1,096 cycles (``search_fft_unit``, longest of 221 transforms).
 
 A scan then finds the bin ``k`` with the largest ``I^2 + Q^2`` (the lowest
 bin on a tie) and reads its neighbours ``k - 1`` and ``k + 1`` modulo 128.
@@ -294,20 +317,23 @@ scheduler's lane 2, and checks:
 * cancels of queued jobs, of the running job and during the FFT (the stage
   stops within 64 cycles), and a cut snapshot that clears the tag.
 
-Two flood runs keep both clients backlogged for 200 jobs while client 0 also
-cancels and resubmits, and compare every pick with the model. A last run has
+Three flood runs keep both clients backlogged for 200 jobs while client 0 also
+cancels and resubmits, and compare every pick with the model. The third gives
+client 0 a phase step of 255 and client 1 a step of 1, so most of client 0's
+cost is delay-line fill. A last run has
 client 0 flood with large jobs while client 1 now and then submits a maximal
 job from idle, so a debt that was not paid off shows as a late start. Results with seed 81:
 
 =============================================  ===========  ============
 measure                                        result       target
 =============================================  ===========  ============
-client 1 share of cost, weights 1:1            0.500        0.5 +- 5%
-client 1 share of cost, weights 3:1            0.255        0.25 +- 5%
-worst start delay of an idle client's job      13,202       25,952 cycles
-worst fine-frequency error                     0.015 Hz     0.1 Hz
+client 1 share of cost, weights 1:1            0.496        0.5 +- 5%
+client 1 share of cost, weights 3:1            0.254        0.25 +- 5%
+client 1 share, 1:1, steps 255 and 1           0.502        0.5 +- 5%
+worst start delay of an idle client's job      19,109       30,148 cycles
+worst fine-frequency error                     0.021 Hz     0.1 Hz
 =============================================  ===========  ============
 
-The latency bound is one maximal job at the stand-in's pace (21,952 cycles)
+The latency bound is one maximal job at the stand-in's pace (26,148 cycles)
 plus 4,000 cycles for the fine stage, hand-over and record of the job in
 service, which the stand-in does not shorten.

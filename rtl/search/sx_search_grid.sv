@@ -49,6 +49,8 @@ module sx_search_grid
   localparam int unsigned CohW = 22;
   localparam int unsigned SquareShift = 5;
   localparam int unsigned CentreTap = 32;
+  localparam int unsigned SquareLowW = 8;
+  localparam int unsigned HalfProductW = 16 + SquareLowW + 1;
 
   localparam logic [2:0] KindGrid = 3'd0;
   localparam logic [2:0] KindCentre = 3'd1;
@@ -82,6 +84,12 @@ module sx_search_grid
   logic [5:0] s0_tap_q;
   logic signed [15:0] s0_i_q;
   logic signed [15:0] s0_q_q;
+  logic h_valid_q;
+  logic [5:0] h_tap_q;
+  logic signed [HalfProductW-1:0] h_i_high_q;
+  logic signed [HalfProductW-1:0] h_i_low_q;
+  logic signed [HalfProductW-1:0] h_q_high_q;
+  logic signed [HalfProductW-1:0] h_q_low_q;
   logic s1_valid_q;
   logic [5:0] s1_tap_q;
   logic [31:0] s1_i_square_q;
@@ -97,8 +105,12 @@ module sx_search_grid
   logic [31:0] peak_q;
   logic [10:0] peak_phase_q;
   logic [5:0] peak_bin_q;
-  logic [31:0] sum_low_q;
+  logic [15:0] sum_a_q;
+  logic [15:0] sum_b_q;
   logic [15:0] sum_high_q;
+  logic carry_a_q;
+  logic [15:0] pending_high_q;
+  logic sum_pending_q;
   logic [31:0] code_early_q;
   logic [31:0] centre_q;
   logic [31:0] code_late_q;
@@ -113,7 +125,8 @@ module sx_search_grid
   logic dump;
   logic [32:0] noncoh_sum;
   logic [31:0] noncoh_next;
-  logic [32:0] sum_low_next;
+  logic [16:0] sum_a_next;
+  logic [16:0] sum_b_next;
   logic cell_valid;
 
   assign dump = fresh_i && last_i;
@@ -203,6 +216,12 @@ module sx_search_grid
       s0_tap_q <= '0;
       s0_i_q <= '0;
       s0_q_q <= '0;
+      h_valid_q <= 1'b0;
+      h_tap_q <= '0;
+      h_i_high_q <= '0;
+      h_i_low_q <= '0;
+      h_q_high_q <= '0;
+      h_q_low_q <= '0;
       s1_valid_q <= 1'b0;
       s1_tap_q <= '0;
       s1_i_square_q <= '0;
@@ -215,6 +234,7 @@ module sx_search_grid
       s3_value_q <= '0;
     end else if (clear_i) begin
       s0_valid_q <= 1'b0;
+      h_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
@@ -223,10 +243,17 @@ module sx_search_grid
       s0_tap_q <= walk_tap_q;
       s0_i_q <= scale(hold_i_q[0]);
       s0_q_q <= scale(hold_q_q[0]);
-      s1_valid_q <= s0_valid_q;
-      s1_tap_q <= s0_tap_q;
-      s1_i_square_q <= s0_i_q * s0_i_q;
-      s1_q_square_q <= s0_q_q * s0_q_q;
+      // Each square is v * v_high * 2^8 + v * v_low, summed a cycle later
+      h_valid_q <= s0_valid_q;
+      h_tap_q <= s0_tap_q;
+      h_i_high_q <= HalfProductW'(s0_i_q * $signed(s0_i_q[15:SquareLowW]));
+      h_i_low_q <= HalfProductW'(s0_i_q * $signed({1'b0, s0_i_q[SquareLowW-1:0]}));
+      h_q_high_q <= HalfProductW'(s0_q_q * $signed(s0_q_q[15:SquareLowW]));
+      h_q_low_q <= HalfProductW'(s0_q_q * $signed({1'b0, s0_q_q[SquareLowW-1:0]}));
+      s1_valid_q <= h_valid_q;
+      s1_tap_q <= h_tap_q;
+      s1_i_square_q <= (32'(h_i_high_q) << SquareLowW) + 32'(h_i_low_q);
+      s1_q_square_q <= (32'(h_q_high_q) << SquareLowW) + 32'(h_q_low_q);
       s2_valid_q <= s1_valid_q;
       s2_tap_q <= s1_tap_q;
       s2_power_q <= s1_i_square_q + s1_q_square_q;
@@ -239,15 +266,22 @@ module sx_search_grid
   // Grid maximum, sum and refinement points
   // The maximum takes the first of equal cells in bin, block and tap order.
   assign cell_valid   = s3_valid_q && s3_tap_q <= context_q.last_tap;
-  assign sum_low_next = {1'b0, sum_low_q} + {1'b0, s3_value_q};
+  // The grid sum adds each cell 16 bits at a time, the upper half and the
+  // carry of the lower one in the cycle after the cell.
+  assign sum_a_next = {1'b0, sum_a_q} + {1'b0, s3_value_q[15:0]};
+  assign sum_b_next = {1'b0, sum_b_q} + {1'b0, pending_high_q} + 17'(carry_a_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peak_q <= '0;
       peak_phase_q <= '0;
       peak_bin_q <= '0;
-      sum_low_q <= '0;
+      sum_a_q <= '0;
+      sum_b_q <= '0;
       sum_high_q <= '0;
+      carry_a_q <= 1'b0;
+      pending_high_q <= '0;
+      sum_pending_q <= 1'b0;
       carry_q <= 1'b0;
       code_early_q <= '0;
       centre_q <= '0;
@@ -258,17 +292,27 @@ module sx_search_grid
       peak_q <= '0;
       peak_phase_q <= '0;
       peak_bin_q <= '0;
-      sum_low_q <= '0;
+      sum_a_q <= '0;
+      sum_b_q <= '0;
       sum_high_q <= '0;
+      carry_a_q <= 1'b0;
+      sum_pending_q <= 1'b0;
       carry_q <= 1'b0;
     end else begin
       carry_q <= 1'b0;
       sum_high_q <= sum_high_q + 16'(carry_q);
+      sum_pending_q <= 1'b0;
+      if (sum_pending_q) begin
+        sum_b_q <= sum_b_next[15:0];
+        carry_q <= sum_b_next[16];
+      end
       if (cell_valid) begin
         unique case (context_q.kind)
           KindGrid: begin
-            sum_low_q <= sum_low_next[31:0];
-            carry_q   <= sum_low_next[32];
+            sum_a_q <= sum_a_next[15:0];
+            carry_a_q <= sum_a_next[16];
+            pending_high_q <= s3_value_q[31:16];
+            sum_pending_q <= 1'b1;
             if (s3_value_q > peak_q) begin
               peak_q <= s3_value_q;
               peak_phase_q <= {context_q.block, s3_tap_q};
@@ -325,12 +369,12 @@ module sx_search_grid
     end
   end
 
-  assign busy_o = walk_count_q != '0 || s0_valid_q || s1_valid_q || s2_valid_q ||
-      s3_valid_q || carry_q;
+  assign busy_o = walk_count_q != '0 || s0_valid_q || h_valid_q || s1_valid_q || s2_valid_q ||
+      s3_valid_q || sum_pending_q || carry_q;
   assign peak_o = peak_q;
   assign peak_phase_o = peak_phase_q;
   assign peak_bin_o = peak_bin_q;
-  assign grid_sum_o = {sum_high_q, sum_low_q};
+  assign grid_sum_o = {sum_high_q, sum_b_q, sum_a_q};
   assign code_early_o = code_early_q;
   assign centre_o = centre_q;
   assign code_late_o = code_late_q;

@@ -45,6 +45,7 @@ module sx_search_handover
   localparam logic [17:0] CodeDopplerScale = 18'd178667;
   localparam int unsigned MulA = 48;
   localparam int unsigned MulB = 32;
+  localparam int unsigned ElapsedLowW = 26;
   localparam int unsigned ModNumW = 68;
   localparam int unsigned ModDenW = 47;
   localparam logic [CodeRateW-1:0] MaxCodeRate = CodeRateW'((1 << 27) - 1);
@@ -68,6 +69,9 @@ module sx_search_handover
   logic signed [33:0] freq_q8_q;
   logic signed [33:0] offset_q8_q;
   logic signed [49:0] elapsed_q;
+  logic [ElapsedLowW:0] elapsed_low_q;
+  logic [49:0] elapsed_sub;
+  logic [49-ElapsedLowW:0] elapsed_high;
   logic [CodeRateW-1:0] code_rate_q;
   logic signed [CarrFreqW-1:0] carr_freq_q;
   logic signed [31:0] ratio_q;
@@ -109,6 +113,10 @@ module sx_search_handover
   logic [3:0] written;
   logic saving;
   logic unused_fields;
+
+  assign elapsed_sub = 50'($signed(result_i.code_phase) * 4);
+  assign elapsed_high = {2'b00, since_q[SampleCountW-1:ElapsedLowW-8]} -
+      elapsed_sub[49:ElapsedLowW] - (50 - ElapsedLowW)'(elapsed_low_q[ElapsedLowW]);
 
   chan_reg_e word;
   logic [2:0] word_index;
@@ -313,12 +321,17 @@ module sx_search_handover
           end
 
           // Time from the code phase to the start block in 2^-8 raw samples
+          // The difference takes two cycles, the low half here and the high
+          // half with its borrow in every cycle of HoRatio, which waits for a
+          // whole multiply. Nothing reads it before HoElapsed.
           HoSince: begin
-            elapsed_q <= $signed({2'b00, since_q, 8'b0}) - 50'($signed(result_i.code_phase) * 4);
-            state_q   <= HoRatio;
+            elapsed_low_q <= {1'b0, since_q[ElapsedLowW-9:0], 8'b0} -
+                {1'b0, elapsed_sub[ElapsedLowW-1:0]};
+            state_q <= HoRatio;
           end
 
           HoRatio: begin
+            elapsed_q <= {elapsed_high, elapsed_low_q[ElapsedLowW-1:0]};
             if (mul_done) begin
               ratio_q <= offset_q8_q < 0 ? -ratio : ratio;
               mul_started_q <= 1'b0;

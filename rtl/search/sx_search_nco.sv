@@ -23,7 +23,13 @@ module sx_search_nco (
   logic negative_q;
   logic ready_q;
   logic [31:0] step_q;
+  logic [15:0] step_high_plus_q;
+  logic step_ready_q;
   logic [31:0] phase_q;
+  logic [16:0] phase_low;
+  logic [15:0] phase_high;
+  logic [15:0] phase_high_plus;
+  logic [31:0] phase_next;
   logic [4:0] index_q;
   logic [7:0] sample_q;
   logic signed [7:0] wiped_i_q;
@@ -57,31 +63,52 @@ module sx_search_nco (
       .product_o     (product)
   );
 
+  // Phase adder
+  // The upper half is added both with and without the lower half's carry and
+  // then picked by it. The pick is written as and-or logic so that synthesis
+  // does not share the two adders behind one operand mux.
+  assign phase_low = {1'b0, phase_q[15:0]} + {1'b0, step_q[15:0]};
+  assign phase_high = phase_q[31:16] + step_q[31:16];
+  assign phase_high_plus = phase_q[31:16] + step_high_plus_q;
+  assign phase_next = {
+    (phase_high & {16{!phase_low[16]}}) | (phase_high_plus & {16{phase_low[16]}}), phase_low[15:0]
+  };
+
   // Step and phase
   // The step is truncated toward zero, then negated for a negative frequency.
+  // The NCO is ready one cycle after the step, once its upper half plus one
+  // is in place.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       negative_q <= 1'b0;
+      step_ready_q <= 1'b0;
       ready_q <= 1'b0;
       step_q <= '0;
+      step_high_plus_q <= '0;
       phase_q <= '0;
       index_q <= '0;
       sample_q <= '0;
     end else if (abort_i) begin
+      step_ready_q <= 1'b0;
       ready_q <= 1'b0;
     end else if (start_i) begin
       negative_q <= freq_i[31];
+      step_ready_q <= 1'b0;
       ready_q <= 1'b0;
       phase_q <= '0;
     end else begin
+      step_high_plus_q <= step_q[31:16] + 1'b1;
+      step_ready_q <= mul_done;
       if (mul_done) begin
-        step_q  <= negative_q ? -product[55:24] : product[55:24];
+        step_q <= negative_q ? -product[55:24] : product[55:24];
+      end
+      if (step_ready_q) begin
         ready_q <= 1'b1;
       end
       if (advance_i && sample_valid_i) begin
         index_q  <= phase_q[31:27];
         sample_q <= sample_i;
-        phase_q  <= phase_q + step_q;
+        phase_q  <= phase_next;
       end
     end
   end
@@ -149,5 +176,6 @@ module sx_search_nco (
   assign wiped_q_o = wiped_q_q;
 
   `SX_ASSERT(AdvanceWhenReady, advance_i && sample_valid_i |-> ready_q)
+  `SX_ASSERT(StepPlusOne, ready_q |-> step_high_plus_q == step_q[31:16] + 1'b1)
 
 endmodule

@@ -25,11 +25,23 @@ package sx_search_pkg;
 
   // Job cost in grid steps of one bin, one 64-phase block and one millisecond
   // (10,230 cycles). A capture costs 448 steps and refinement with the fine
-  // stage 32, so a maximal job costs 10,976 steps and is also the quantum unit.
+  // stage 32. Every pass also fills the replica delay line, 63 * step + 100
+  // cycles, charged in 1/64 steps through the scale 205 / 2^15, which is 64 /
+  // 10,230 to five digits. A maximal job at step 255 costs 13,074 steps and is
+  // also the quantum unit.
   localparam int unsigned CostW = 14;
   localparam int unsigned CaptureCost = 448;
   localparam int unsigned FinishCost = 32;
-  localparam int unsigned MaxJobCost = 41 * 32 * 8 + CaptureCost + FinishCost;
+  localparam int unsigned FinishPasses = 4;
+  localparam int unsigned FillSetup = 100;
+  localparam int unsigned FillScale = 205;
+  localparam int unsigned FillShift = 15;
+  localparam int unsigned FillFraction = 64;
+  localparam int unsigned MaxPerPass =
+      ((63 * 255 + FillSetup) * FillScale + (1 << FillShift) - 1) >> FillShift;
+  localparam int unsigned MaxFillCost =
+      ((41 * 32 + FinishPasses) * MaxPerPass + FillFraction - 1) / FillFraction;
+  localparam int unsigned MaxJobCost = 41 * 32 * 8 + CaptureCost + FinishCost + MaxFillCost;
   localparam int unsigned DeficitW = 24;
 
   typedef logic [CostW-1:0] cost_t;

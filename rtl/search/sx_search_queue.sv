@@ -1,7 +1,9 @@
 // Job queues of both clients, eight slots each. Submit takes the lowest free
 // slot, and an age matrix per client gives the oldest queued job as the head.
-// A cancelled queued job stays in its slot until its record has gone out, and
-// the running job keeps its slot until the top frees it.
+// A new job is priced in a six-stage pipeline and can only become the head
+// once its cost is stored. A cancelled queued job stays in its slot until its
+// record has gone out, and the running job keeps its slot until the top frees
+// it.
 
 `include "sx_assert.svh"
 
@@ -36,6 +38,19 @@ module sx_search_queue
 );
 
   localparam int unsigned BlockPhasesW = 6;
+  localparam int unsigned PriceStages = 6;
+  localparam int unsigned CellsW = 11;
+  localparam int unsigned FillCyclesW = 14;
+  localparam int unsigned FillUnitsW = 22;
+  localparam int unsigned PerPassW = 7;
+  localparam int unsigned FillRawW = 18;
+  localparam int unsigned FillW = 12;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   client;
+    logic [SearchSlotW-1:0] slot;
+  } price_tag_t;
 
   slot_state_e [NumClients-1:0][SearchSlots-1:0] state_q;
   slot_state_e [NumClients-1:0][SearchSlots-1:0] state_d;
@@ -52,12 +67,14 @@ module sx_search_queue
 
   logic accept;
   logic [NumClients-1:0][SearchSlots-1:0] queued;
+  logic [NumClients-1:0][SearchSlots-1:0] ready;
+  logic [NumClients-1:0][SearchSlots-1:0] priced_q;
   logic [NumClients-1:0][SearchSlots-1:0] free;
   logic [NumClients-1:0][SearchSlots-1:0] is_head;
   logic [SearchSlotW-1:0] free_slot;
   logic free_found;
   logic store;
-  cost_t new_cost;
+  logic kill;
   logic [NumClients*SearchSlots-1:0] dropped;
   logic [NumClients*SearchSlots-1:0] running;
   logic [$clog2(NumClients * SearchSlots)-1:0] drop_index;
@@ -69,21 +86,23 @@ module sx_search_queue
     for (int c = 0; c < NumClients; c++) begin
       for (int s = 0; s < SearchSlots; s++) begin
         queued[c][s] = state_q[c][s] == SlotQueued;
+        ready[c][s] = queued[c][s] && priced_q[c][s];
         free[c][s] = state_q[c][s] == SlotFree;
         queued_o[c][s] = !free[c][s];
       end
     end
   end
 
-  // Oldest queued job of each client
+  // Oldest priced job of each client. Jobs are priced in submission order, so
+  // an unpriced job is never older than a priced one.
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       head_valid_o[c] = 1'b0;
       head_slot_o[c]  = '0;
       for (int s = 0; s < SearchSlots; s++) begin
-        is_head[c][s] = queued[c][s];
+        is_head[c][s] = ready[c][s];
         for (int t = 0; t < SearchSlots; t++) begin
-          if (t != s && queued[c][t] && older_q[c][t][s]) begin
+          if (t != s && ready[c][t] && older_q[c][t][s]) begin
             is_head[c][s] = 1'b0;
           end
         end
@@ -94,7 +113,7 @@ module sx_search_queue
           head_slot_o[c]  = SearchSlotW'(s);
         end
       end
-      head_more_o[c] = (queued[c] & (queued[c] - 1'b1)) != '0;
+      head_more_o[c] = (ready[c] & (ready[c] - 1'b1)) != '0;
       head_job_o[c]  = job_q[c][head_slot_o[c]];
       head_cost_o[c] = cost_q[c][head_slot_o[c]];
     end
@@ -112,15 +131,66 @@ module sx_search_queue
     end
   end
 
-  // Base cost of a new job
-  always_comb begin
-    logic [BlockPhasesW-1:0] block_count;
-    logic [6:0] bin_count;
-    logic [3:0] sum_count;
-    block_count = BlockPhasesW'(req_i.job.phases_m1[10:6]) + 1'b1;
-    bin_count = 7'(req_i.job.bins_m1) + 1'b1;
-    sum_count = 4'(req_i.job.noncoh_m1) + 1'b1;
-    new_cost = CostW'(bin_count * block_count * sum_count) + CostW'(FinishCost);
+  // Job pricing
+  // The cost is the grid cells times the sums, plus the finish steps, plus
+  // the delay-line fill of every pass in 1/64 steps, rounded up. Each stage
+  // holds at most one small multiply or one add.
+  price_tag_t [PriceStages-1:0] price_q;
+  logic [6:0] bins_q;
+  logic [BlockPhasesW-1:0] blocks_q;
+  logic [3:0] sums1_q;
+  logic [7:0] step_q;
+  logic [CellsW-1:0] cells_q;
+  logic [FillCyclesW-1:0] fill_cycles_q;
+  logic [3:0] sums2_q;
+  cost_t base3_q;
+  logic [CellsW-1:0] passes3_q;
+  logic [FillUnitsW-1:0] fill_units_q;
+  cost_t base4_q;
+  logic [CellsW-1:0] passes4_q;
+  logic [PerPassW-1:0] per_pass_q;
+  cost_t base5_q;
+  logic [FillRawW-1:0] fill_raw_q;
+  cost_t base6_q;
+  logic [FillW-1:0] fill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      price_q <= '0;
+    end else begin
+      price_q[0] <= '{valid: store, client: req_i.client, slot: free_slot};
+      for (int k = 1; k < PriceStages; k++) begin
+        price_q[k] <= price_q[k-1];
+        if (kill && price_q[k-1].client == req_i.client && price_q[k-1].slot == req_i.slot) begin
+          price_q[k].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bins_q <= 7'(req_i.job.bins_m1) + 1'b1;
+    blocks_q <= BlockPhasesW'(req_i.job.phases_m1[10:6]) + 1'b1;
+    sums1_q <= 4'(req_i.job.noncoh_m1) + 1'b1;
+    step_q <= req_i.job.step;
+
+    cells_q <= CellsW'(bins_q * blocks_q);
+    fill_cycles_q <= (FillCyclesW'(step_q) << 6) - FillCyclesW'(step_q) + FillCyclesW'(FillSetup);
+    sums2_q <= sums1_q;
+
+    base3_q <= CostW'(cells_q * sums2_q) + CostW'(FinishCost);
+    passes3_q <= cells_q + CellsW'(FinishPasses);
+    fill_units_q <= FillUnitsW'(fill_cycles_q * FillUnitsW'(FillScale));
+
+    base4_q <= base3_q;
+    passes4_q <= passes3_q;
+    per_pass_q <= PerPassW'((fill_units_q + FillUnitsW'((1 << FillShift) - 1)) >> FillShift);
+
+    base5_q <= base4_q;
+    fill_raw_q <= FillRawW'(passes4_q * per_pass_q);
+
+    base6_q <= base5_q;
+    fill_q <= FillW'((fill_raw_q + FillRawW'(FillFraction - 1)) >> $clog2(FillFraction));
   end
 
   // Requests, dispatch and release
@@ -145,6 +215,7 @@ module sx_search_queue
     dispatched_now = dispatch_i && dispatch_client_i == req_i.client &&
         head_slot_o[dispatch_client_i] == req_i.slot;
 
+    kill = 1'b0;
     if (accept) begin
       if (req_i.op == SrchSubmit) begin
         if (free_found) begin
@@ -164,6 +235,7 @@ module sx_search_queue
         if (state_q[req_i.client][req_i.slot] == SlotQueued && !dispatched_now) begin
           state_d[req_i.client][req_i.slot] = SlotDropped;
           rsp_d.status = JobAccepted;
+          kill = 1'b1;
         end else if ((state_q[req_i.client][req_i.slot] == SlotRunning || dispatched_now) &&
                      !(finish_i && finish_client_i == req_i.client &&
                        finish_slot_i == req_i.slot)) begin
@@ -201,8 +273,23 @@ module sx_search_queue
   // Job storage
   always_ff @(posedge clk_i) begin
     if (store) begin
-      job_q[req_i.client][free_slot]  <= req_i.job;
-      cost_q[req_i.client][free_slot] <= new_cost;
+      job_q[req_i.client][free_slot] <= req_i.job;
+    end
+    if (price_q[PriceStages-1].valid) begin
+      cost_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] <= base6_q + CostW'(fill_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      priced_q <= '0;
+    end else begin
+      if (price_q[PriceStages-1].valid) begin
+        priced_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] <= 1'b1;
+      end
+      if (store) begin
+        priced_q[req_i.client][free_slot] <= 1'b0;
+      end
     end
   end
 
@@ -231,6 +318,10 @@ module sx_search_queue
   // Invariants
   `SX_ASSERT(BinsInRange, accept && req_i.op == SrchSubmit |-> req_i.job.bins_m1 <= 6'd40)
   `SX_ASSERT(DispatchHasHead, dispatch_i |-> head_valid_o[dispatch_client_i])
+  `SX_ASSERT(PricedWhileQueued, price_q[PriceStages-1].valid |->
+             state_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] == SlotQueued)
+  `SX_ASSERT(CostInRange, price_q[PriceStages-1].valid |->
+             32'(base6_q) + 32'(fill_q) + CaptureCost <= MaxJobCost)
   `SX_ASSERT(FinishRunning, finish_i |-> state_q[finish_client_i][finish_slot_i] == SlotRunning)
   `SX_ASSERT(OneRunning, $onehot0(running))
   `SX_ASSERT(ResponseFollowsRequest, accept |=> rsp_valid_o)

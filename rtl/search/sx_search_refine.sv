@@ -105,7 +105,7 @@ module sx_search_refine
   logic div_done;
   logic [DivQuotW-1:0] quotient;
   logic [5:0] half_bins;
-  logic signed [6:0] bin_from_middle;
+  logic signed [6:0] bin_from_middle_q;
   logic [31:0] side_early;
   logic [31:0] side_late;
   logic [15:0] axis_step;
@@ -115,7 +115,11 @@ module sx_search_refine
   logic [23:0] code_edge;
 
   assign half_bins = job_i.bins_m1 >> 1;
-  assign bin_from_middle = signed'({1'b0, peak_bin_i}) - signed'({1'b0, half_bins});
+  // The peak bin and the job hold still long before RefWindow, so the
+  // difference is registered ahead of its multiply.
+  always_ff @(posedge clk_i) begin
+    bin_from_middle_q <= signed'({1'b0, peak_bin_i}) - signed'({1'b0, half_bins});
+  end
   assign side_early = doppler_axis_q ? bin_lower_i : code_early_i;
   assign side_late = doppler_axis_q ? bin_upper_i : code_late_i;
   assign axis_step = doppler_axis_q ? job_i.spacing_hz : 16'(job_i.step);
@@ -259,7 +263,7 @@ module sx_search_refine
           RefWindow: begin
             code_offset_q <= 19'(peak_phase_i) * 19'(job_i.step);
             code_span_q <= 19'(job_i.phases_m1) * 19'(job_i.step);
-            bin_offset_q <= 24'(bin_from_middle * signed'({1'b0, job_i.spacing_hz}));
+            bin_offset_q <= 24'(bin_from_middle_q * signed'({1'b0, job_i.spacing_hz}));
             bin_low_offset_q <= -(24'(half_bins) * 24'(job_i.spacing_hz));
             bin_high_offset_q <= 24'(job_i.bins_m1 - half_bins) * 24'(job_i.spacing_hz);
             state_q <= RefBounds;
@@ -375,6 +379,7 @@ module sx_search_refine
 
   `SX_ASSERT(OneRequestAtATime, threshold_start_i |-> state_q == RefIdle && !refine_start_i)
   `SX_ASSERT(RefineWhenIdle, refine_start_i |-> state_q == RefIdle)
+  `SX_ASSERT(PeakBinSettled, state_q == RefWindow |-> $stable(peak_bin_i) && $stable(half_bins))
   `SX_ASSERT(OffsetWithinStep, state_q == RefApply |-> offset_q <= full_step_q)
   `SX_ASSERT(CodeInWindow,
              refine_done_q |-> code_phase_q >= code_low_q && code_phase_q <= code_high_q)

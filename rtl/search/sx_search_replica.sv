@@ -58,6 +58,7 @@ module sx_search_replica
   logic [4:0] mod_count_q;
   logic [LenW-1:0] remainder_q;
   logic [ChipW-1:0] chip_q;
+  logic word_end_q;
   logic [CodeWordW-1:0] word_q;
   logic word_valid_q;
   logic [WordIndexW-1:0] fetch_word_q;
@@ -214,9 +215,16 @@ module sx_search_replica
   end
 
   // Chip NCO
+  // The last-chip test is registered from the chip count of the cycle before.
+  // The chip moves at most once every eight samples and never in the cycle
+  // after a restart, so the test is current whenever a carry reads it.
+  always_ff @(posedge clk_i) begin
+    word_end_q <= chip_q[4:0] == 5'd31 || chip_q == len_m1_q;
+  end
+
   assign frac_sum   = {1'b0, frac_q} + {4'b0, rate_q};
   assign chip_carry = frac_sum[32];
-  assign need_word  = advance_i && chip_carry && (chip_q[4:0] == 5'd31 || chip_q == len_m1_q);
+  assign need_word  = advance_i && chip_carry && word_end_q;
   assign fifo_pop   = state_q == RepRun && fifo_out_valid && (!word_valid_q || need_word);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,5 +301,7 @@ module sx_search_replica
   `SX_ASSERT(NoCounterWrap, in_flight_q != 4'hf)
   `SX_ASSERT(FifoNeverOverflows, code_rsp_valid_i && !rsp_drop |-> fifo_count < 3'(FifoDepth))
   `SX_ASSERT(ChipInCode, state_q == RepRun |-> chip_q <= len_m1_q)
+  `SX_ASSERT(WordEndCurrent, advance_i && chip_carry |->
+             word_end_q == (chip_q[4:0] == 5'd31 || chip_q == len_m1_q))
 
 endmodule

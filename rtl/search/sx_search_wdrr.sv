@@ -2,7 +2,8 @@
 // A pick offers the turn first to the client that was not served last and
 // serves the first backlogged client whose deficit is not negative. When no
 // backlogged client qualifies, every backlogged client gets its quantum and
-// the pick tries again in the next cycle.
+// the pick tries again in the next cycle. The served job's cost is taken off
+// the deficit one cycle after the grant, while the job is being issued.
 
 `include "sx_assert.svh"
 
@@ -37,6 +38,10 @@ module sx_search_wdrr
   logic second;
   deficit_t [NumClients-1:0] paid;
   deficit_t spent;
+  logic spend_q;
+  logic spend_client_q;
+  logic spend_more_q;
+  cost_t spend_cost_q;
 
   // Quantum per client, a weight of zero counts as one
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -74,10 +79,15 @@ module sx_search_wdrr
     for (int c = 0; c < NumClients; c++) begin
       paid[c] = deficit_q[c] + DeficitW'(quantum_q[c]);
     end
-    spent = deficit_q[grant_client] - DeficitW'(cost_i[grant_client]);
+    spent = deficit_q[spend_client_q] - DeficitW'(spend_cost_q);
     deficit_d = deficit_q;
     last_d = last_q;
-    if (boundary_i) begin
+    if (spend_q) begin
+      deficit_d[spend_client_q] = spent;
+      if (!spend_more_q && !spent[DeficitW-1]) begin
+        deficit_d[spend_client_q] = '0;
+      end
+    end else if (boundary_i) begin
       // An idle client pays off one quantum of debt and keeps no credit
       for (int c = 0; c < NumClients; c++) begin
         if (!backlog_i[c]) begin
@@ -85,10 +95,6 @@ module sx_search_wdrr
         end
       end
     end else if (grant) begin
-      deficit_d[grant_client] = spent;
-      if (!more_i[grant_client] && !spent[DeficitW-1]) begin
-        deficit_d[grant_client] = '0;
-      end
       last_d = grant_client;
     end else if (pick_i && backlog_i != '0) begin
       for (int c = 0; c < NumClients; c++) begin
@@ -103,9 +109,20 @@ module sx_search_wdrr
     if (!rst_ni) begin
       deficit_q <= '0;
       last_q    <= 1'b1;
+      spend_q   <= 1'b0;
     end else begin
       deficit_q <= deficit_d;
       last_q    <= last_d;
+      spend_q   <= grant;
+    end
+  end
+
+  // Cost of the granted job
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      spend_client_q <= grant_client;
+      spend_more_q   <= more_i[grant_client];
+      spend_cost_q   <= cost_i[grant_client];
     end
   end
 
@@ -115,6 +132,7 @@ module sx_search_wdrr
 
   // Invariants
   `SX_ASSERT(GrantBacklogged, grant_o |-> backlog_i[grant_client_o])
+  `SX_ASSERT(SpendAlone, spend_q |-> !pick_i && !boundary_i)
   `SX_ASSERT(GrantNotInDebt, grant_o |-> !deficit_q[grant_client_o][DeficitW-1])
   `SX_ASSERT(DebtBounded, deficit_q[0] >= -$signed(DeficitW'(MaxJobCost))
              && deficit_q[1] >= -$signed(DeficitW'(MaxJobCost)))

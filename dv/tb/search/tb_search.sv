@@ -254,7 +254,7 @@ module tb_search;
 
   // Reference deficit round robin
   function automatic longint quantum(int c);
-    return longint'(weight[c] == 0 ? 1 : weight[c]) * longint'(MaxJobCost);
+    return longint'(weight[c] == 0 ? 1 : weight[c]) * longint'(model_max_cost());
   endfunction
 
   function automatic logic backlogged(int c);
@@ -821,7 +821,15 @@ module tb_search;
   endtask
 
   // Both clients always backlogged, the first also cancelling and resubmitting
-  task automatic flood(int jobs, int w0, int w1);
+  // Flood job of client c, with the client's fixed phase step when one is given
+  function automatic srch_job_t flood_job(int c, logic reuse, int step);
+    srch_job_t j;
+    j = make_job(c, 0, 0, reuse, 1, 1);
+    if (step > 0) j.step = 8'(step);
+    return j;
+  endfunction
+
+  task automatic flood(int jobs, int w0, int w1, int step0 = 0, int step1 = 0);
     int slot;
     int dispatched = 0;
     job_status_e status;
@@ -832,12 +840,12 @@ module tb_search;
     reset_dut();
     strict_wdrr = 1'b1;
     for (int c = 0; c < NumClients; c++) begin
-      for (int k = 0; k < 4; k++) submit(c, make_job(c, 0, 0, 1, 1, 1), slot);
+      for (int k = 0; k < 4; k++) submit(c, flood_job(c, 1, c == 0 ? step0 : step1), slot);
     end
     while (served_jobs[0] + served_jobs[1] < jobs) begin
       for (int c = 0; c < NumClients; c++) begin
-        while (queued_count(c) <
-               4) submit(c, make_job(c, 0, 0, 1'($urandom_range(0, 1)), 1, 1), slot);
+        while (queued_count(c) < 4)
+          submit(c, flood_job(c, 1'($urandom_range(0, 1)), c == 0 ? step0 : step1), slot);
       end
       if ($urandom_range(0, 15) == 0) begin
         int youngest = -1;
@@ -853,8 +861,8 @@ module tb_search;
     strict_wdrr = 1'b0;
     share = real'(served_cost[1]) / real'(served_cost[0] + served_cost[1]);
     target = real'(w1) / real'(w0 + w1);
-    $display("flood %0d:%0d: client 1 share %f over %0d jobs, weight %f", w0, w1, share,
-             served_jobs[0] + served_jobs[1], target);
+    $display("flood %0d:%0d, steps %0d and %0d: client 1 share %f over %0d jobs, weight %f", w0,
+             w1, step0, step1, share, served_jobs[0] + served_jobs[1], target);
     check(absolute(share - target) <= 0.05 * target, "client 1 share off its weight by over 5%");
   endtask
 
@@ -865,7 +873,7 @@ module tb_search;
     weight[0] = 8'd1;
     weight[1] = 8'd1;
     reset_dut();
-    latency_bound = longint'(MaxJobCost) * CyclesPerStep + 4000;
+    latency_bound = longint'(model_max_cost()) * CyclesPerStep + 4000;
     latency_max   = 0;
     while (served_jobs[1] < jobs) begin
       while (queued_count(0) < 6) submit(0, make_job(0, 0, 0, 1, 1, 1), slot);
@@ -922,6 +930,7 @@ module tb_search;
 
     flood(200, 1, 1);
     flood(200, 3, 1);
+    flood(200, 1, 1, 255, 1);
     victim_latency(12);
 
     $display("fine frequency: worst error %f Hz over %0d jobs", fine_worst, fine_checked);

@@ -19,11 +19,25 @@ package tb_search_pkg;
   int model_cancelled;
   longint model_now;
 
-  // Job cost as the search documentation defines it
+  // Job cost as the search documentation defines it, fill included
   function automatic int model_cost(srch_job_t job, logic capture);
     int blocks = int'(job.phases_m1) / 64 + 1;
-    int cost = (int'(job.bins_m1) + 1) * blocks * (int'(job.noncoh_m1) + 1) + int'(FinishCost);
-    return capture ? cost + int'(CaptureCost) : cost;
+    int cells = (int'(job.bins_m1) + 1) * blocks;
+    int per_pass = ((63 * int'(job.step) + 100) * 205 + 32767) / 32768;
+    int fill = ((cells + 4) * per_pass + 63) / 64;
+    int cost = cells * (int'(job.noncoh_m1) + 1) + 32 + fill;
+    return capture ? cost + 448 : cost;
+  endfunction
+
+  // Largest job: 41 bins, 2,048 phases, 8 sums, step 255 and a capture
+  function automatic int model_max_cost();
+    srch_job_t job;
+    job = '0;
+    job.bins_m1 = 6'd40;
+    job.phases_m1 = 11'd2047;
+    job.noncoh_m1 = 3'd7;
+    job.step = 8'd255;
+    return model_cost(job, 1'b1);
   endfunction
 
   // Result of a job, a fixed function of its fields

@@ -112,9 +112,9 @@ one unit, and `make coverage` measures line coverage over the test list.
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
-| victim's share of search cost over 200 jobs, weights 1:1 and 3:1 | 0.500 and 0.255 | 0.500 and 0.250 within 5% | `make test` (search_unit) |
-| start delay of a job queued by an idle client | 13,202 cycles | one maximal job | `make test` (search_unit) |
-| discriminator and loop update per interval in a 95-interval burst | 72 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
+| victim's share of search cost over 200 jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.496, 0.254 and 0.502 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
+| start delay of a job queued by an idle client | 19,109 cycles | one maximal job | `make test` (search_unit) |
+| discriminator and loop update per interval in a 95-interval burst | 73 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
 | planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 
@@ -137,10 +137,9 @@ setup slack +423 ps). No other unit has been laid out.
 - A hand-over into a channel whose LOOP word selects closed loop is refused,
   because the loop owns the control words there. Software hands over in open
   loop and then sets LOOP.
-- The search job cost leaves out the delay-line fill of each pass, so two
-  clients that search at very different phase steps get shares that drift
-  from their weights. A maximal job takes about 19% longer than the 112 M
-  cycles of the plan for the same reason.
+- A maximal search job takes about 134 M cycles, 19% more than the 112 M of
+  the plan, because the plan left out the delay-line fill of each pass. The
+  job cost now charges the fill, so the shares and the quantum follow it.
 - The top-level fairness test runs one job per client. The 200-job share is
   measured only in the search unit bench with a stand-in datapath.
 - The discriminator's overrun strobe is not counted or reported to the owner.

@@ -231,7 +231,9 @@ engine takes these steps in order.
    not void, and ``b`` lies 1 to 14 blocks behind the block being filled. The
    14 rather than 15 keeps one block of margin, because the ingest starts
    overwriting a slot as soon as it enters it and the compute reads the block
-   some cycles after this check. Otherwise the visit computes nothing and
+   some cycles after this check. The block being filled is taken as the
+   ingest reported it one cycle before the check, which the same margin
+   covers. Otherwise the visit computes nothing and
    advances the channel across ``b0`` to ``b1`` as a span.
 6. *Compute.* Otherwise the ``M`` samples are correlated as above.
 7. *Writeback.* Unless the visit was a no-op, ``nb = b1 + 1``. The phase and

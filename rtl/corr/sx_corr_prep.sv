@@ -56,6 +56,7 @@ module sx_corr_prep
 
   typedef enum logic [3:0] {
     PrepIdle,
+    PrepBlock,
     PrepInit,
     PrepSpan,
     PrepCommand,
@@ -74,6 +75,7 @@ module sx_corr_prep
   nco_t nco;
   nco_t nco_d;
   block_t fill_block_q;
+  block_t first_block_q;
   block_t ahead;
   logic noop_q;
   logic span_q;
@@ -319,9 +321,10 @@ module sx_corr_prep
     unique case (state_q)
       PrepIdle: begin
         if (accept) begin
-          state_d = PrepInit;
+          state_d = PrepBlock;
         end
       end
+      PrepBlock: state_d = PrepInit;
       PrepInit: state_d = PrepSpan;
       PrepSpan: begin
         if (span_done) begin
@@ -344,22 +347,8 @@ module sx_corr_prep
 
   // Blocks from b0 to the channel's next block, negative for a no-op. A short
   // visit starts at the next block when that lies one to three blocks into
-  // the group. b0 is three blocks before the visit's block for a decimated
-  // group, and we fold that offset into one carry-save step, so the sum
-  // b + ~next + (1 or -2) needs a single carry chain.
-  always_comb begin
-    block_t next_inverted;
-    block_t offset;
-    block_t partial;
-    block_t carries;
-
-    next_inverted = ~nco_d.next_block;
-    offset = visit_q.cfg.decim ? -block_t'(2) : block_t'(1);
-    partial = visit_q.block ^ next_inverted ^ offset;
-    carries = (visit_q.block & next_inverted) | (visit_q.block & offset) |
-        (next_inverted & offset);
-    ahead = partial + (carries << 1);
-  end
+  // the group.
+  assign ahead = first_block_q - nco_d.next_block;
   assign short_start = visit_q.short_group && visit_q.cfg.decim &&
       ahead[BlockW-1:2] == '1 && ahead[1:0] != '0;
 
@@ -404,6 +393,13 @@ module sx_corr_prep
       visit_q.nco <= nco_d;
     end
     chip_mod_q <= chip_mod_d;
+
+    // b0 is three blocks before the visit's block for a decimated group. We
+    // take it from the registered visit a cycle after the accept, to keep the
+    // visit port off this subtraction.
+    if (state_q == PrepBlock) begin
+      first_block_q <= visit_q.cfg.decim ? visit_q.block - block_t'(3) : visit_q.block;
+    end
 
     if (state_q == PrepInit) begin
       blocks_q <= ahead[SpanBlocksW-1:0];

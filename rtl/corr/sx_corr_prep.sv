@@ -76,6 +76,7 @@ module sx_corr_prep
   nco_t nco_d;
   block_t fill_block_q;
   block_t first_block_q;
+  block_t next_block_q;
   block_t ahead;
   logic noop_q;
   logic span_q;
@@ -348,7 +349,7 @@ module sx_corr_prep
   // Blocks from b0 to the channel's next block, negative for a no-op. A short
   // visit starts at the next block when that lies one to three blocks into
   // the group.
-  assign ahead = first_block_q - nco_d.next_block;
+  assign ahead = first_block_q - next_block_q;
   assign short_start = visit_q.short_group && visit_q.cfg.decim &&
       ahead[BlockW-1:2] == '1 && ahead[1:0] != '0;
 
@@ -395,10 +396,12 @@ module sx_corr_prep
     chip_mod_q <= chip_mod_d;
 
     // b0 is three blocks before the visit's block for a decimated group. We
-    // take it from the registered visit a cycle after the accept, to keep the
-    // visit port off this subtraction.
+    // take it and the channel's next block from the registered visit a cycle
+    // after the accept, to keep the visit port and the state muxes off the
+    // subtraction in PrepInit.
     if (state_q == PrepBlock) begin
       first_block_q <= visit_q.cfg.decim ? visit_q.block - block_t'(3) : visit_q.block;
+      next_block_q  <= visit_q.init ? visit_q.cfg.start_block : visit_q.nco.next_block;
     end
 
     if (state_q == PrepInit) begin
@@ -571,6 +574,7 @@ module sx_corr_prep
   `SX_ASSERT(PrepModeKnown, prep_valid_o |-> !$isunknown(prep_o.mode)
                             && prep_o.mode inside {VisitCompute, VisitNoop, VisitVoid})
   `SX_ASSERT(PrepInBound, state_q == PrepInit |-> ##[1:24] state_q == PrepOut)
+  `SX_ASSERT(NextBlockCurrent, state_q == PrepInit |-> next_block_q == nco_d.next_block)
   `SX_ASSERT(WindowsInBound, window_start |-> ##[1:18] window_done)
   `SX_ASSERT(FillingNotValid, filling_q |-> !prep_valid_q)
   `SX_ASSERT_KNOWN(VisitValidKnown, visit_valid_i)

@@ -105,10 +105,10 @@ one unit, and `make coverage` measures line coverage over the test list.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| worst full-rate dump latency at 94 units, 500-cycle write response and backpressure | 6,627 cycles | 7,168 | `make test` (sys_burst_latency) |
+| worst full-rate dump latency at 94 units, 500-cycle write response and backpressure | 6,632 cycles | 7,168 | `make test` (sys_burst_latency) |
 | worst decimated dump latency, same run | 16,932 cycles | 17,920 | `make test` (sys_burst_latency) |
-| worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,839 and 17,435 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
-| worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,641 and 16,349 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
+| worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,840 and 17,436 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
+| worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,642 and 16,350 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |

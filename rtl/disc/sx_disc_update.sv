@@ -140,10 +140,10 @@ module sx_disc_update
   endfunction
 
   always_ff @(posedge clk_i) begin
-    abs_i_q <= prompt_i < 0 ? CohW'(-prompt_i) : CohW'(prompt_i);
-    abs_q_q <= prompt_q < 0 ? CohW'(-prompt_q) : CohW'(prompt_q);
+    abs_i_q  <= prompt_i < 0 ? CohW'(-prompt_i) : CohW'(prompt_i);
+    abs_q_q  <= prompt_q < 0 ? CohW'(-prompt_q) : CohW'(prompt_q);
     larger_q <= abs_i_q > abs_q_q ? abs_i_q : abs_q_q;
-    shift_q <= norm_shift(larger_q);
+    shift_q  <= norm_shift(larger_q);
     mant_i_q <= MantW'(prompt_i >>> shift_q);
     mant_q_q <= MantW'(prompt_q >>> shift_q);
   end
@@ -162,7 +162,7 @@ module sx_disc_update
       product_q[k] <= ((2 * MantW)'(high_q[k]) <<< HalfMantW) + (2 * MantW)'(low_q[k]);
     end
     cross_q <= CordInW'(product_q[0]) - CordInW'(product_q[1]);
-    dot_q <= CordInW'(product_q[2]) + CordInW'(product_q[3]);
+    dot_q   <= CordInW'(product_q[2]) + CordInW'(product_q[3]);
   end
 
   // CORDIC feed: taps in slots 0 .. 8, the cross and dot products in slot 9

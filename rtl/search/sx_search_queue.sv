@@ -318,10 +318,12 @@ module sx_search_queue
   // Invariants
   `SX_ASSERT(BinsInRange, accept && req_i.op == SrchSubmit |-> req_i.job.bins_m1 <= 6'd40)
   `SX_ASSERT(DispatchHasHead, dispatch_i |-> head_valid_o[dispatch_client_i])
-  `SX_ASSERT(PricedWhileQueued, price_q[PriceStages-1].valid |->
-             state_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] == SlotQueued)
-  `SX_ASSERT(CostInRange, price_q[PriceStages-1].valid |->
-             32'(base6_q) + 32'(fill_q) + CaptureCost <= MaxJobCost)
+  `SX_ASSERT(
+      PricedWhileQueued,
+      price_q[PriceStages-1].valid |-> state_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] == SlotQueued)
+  `SX_ASSERT(
+      CostInRange,
+      price_q[PriceStages-1].valid |-> 32'(base6_q) + 32'(fill_q) + CaptureCost <= MaxJobCost)
   `SX_ASSERT(FinishRunning, finish_i |-> state_q[finish_client_i][finish_slot_i] == SlotRunning)
   `SX_ASSERT(OneRunning, $onehot0(running))
   `SX_ASSERT(ResponseFollowsRequest, accept |=> rsp_valid_o)

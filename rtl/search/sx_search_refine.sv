@@ -121,10 +121,10 @@ module sx_search_refine
     bin_from_middle_q <= signed'({1'b0, peak_bin_i}) - signed'({1'b0, half_bins});
   end
   assign side_early = doppler_axis_q ? bin_lower_i : code_early_i;
-  assign side_late = doppler_axis_q ? bin_upper_i : code_late_i;
-  assign axis_step = doppler_axis_q ? job_i.spacing_hz : 16'(job_i.step);
+  assign side_late  = doppler_axis_q ? bin_upper_i : code_late_i;
+  assign axis_step  = doppler_axis_q ? job_i.spacing_hz : 16'(job_i.step);
   assign code_point = 24'(job_i.start_phase) + 24'(code_offset_q);
-  assign code_edge = 24'(job_i.start_phase) + 24'(code_span_q);
+  assign code_edge  = 24'(job_i.start_phase) + 24'(code_span_q);
 
   // Operand selection
   always_comb begin

@@ -301,7 +301,7 @@ module sx_search_replica
   `SX_ASSERT(NoCounterWrap, in_flight_q != 4'hf)
   `SX_ASSERT(FifoNeverOverflows, code_rsp_valid_i && !rsp_drop |-> fifo_count < 3'(FifoDepth))
   `SX_ASSERT(ChipInCode, state_q == RepRun |-> chip_q <= len_m1_q)
-  `SX_ASSERT(WordEndCurrent, advance_i && chip_carry |->
-             word_end_q == (chip_q[4:0] == 5'd31 || chip_q == len_m1_q))
+  `SX_ASSERT(WordEndCurrent,
+             advance_i && chip_carry |-> word_end_q == (chip_q[4:0] == 5'd31 || chip_q == len_m1_q))
 
 endmodule

@@ -844,8 +844,8 @@ module tb_search;
     end
     while (served_jobs[0] + served_jobs[1] < jobs) begin
       for (int c = 0; c < NumClients; c++) begin
-        while (queued_count(c) < 4)
-          submit(c, flood_job(c, 1'($urandom_range(0, 1)), c == 0 ? step0 : step1), slot);
+        while (queued_count(c) <
+               4) submit(c, flood_job(c, 1'($urandom_range(0, 1)), c == 0 ? step0 : step1), slot);
       end
       if ($urandom_range(0, 15) == 0) begin
         int youngest = -1;

@@ -380,8 +380,8 @@ module sx_disc_intake
   `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
   `SX_ASSERT(AddressStillCurrent, state_q == StWrite |-> work_addr_q == work_addr)
   `SX_ASSERT(NoReadOfPendingWrite, write_q && ram_rd_en |-> ram_rd_addr != write_addr_q)
-  `SX_ASSERT(EntryFromOwnRead, state_q == StCheck |-> $past(ram_rd_en && ram_rd_addr == work_addr_q
-                                                               ))
+  `SX_ASSERT(EntryFromOwnRead, state_q == StCheck |-> $past(ram_rd_en) && $past(ram_rd_addr)
+                               == $past(work_addr_q))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
 
 endmodule

@@ -266,6 +266,7 @@ module sx_search_grid
   // Grid maximum, sum and refinement points
   // The maximum takes the first of equal cells in bin, block and tap order.
   assign cell_valid = s3_valid_q && s3_tap_q <= context_q.last_tap;
+
   // The grid sum adds each cell 16 bits at a time, the upper half and the
   // carry of the lower one in the cycle after the cell.
   assign sum_a_next = {1'b0, sum_a_q} + {1'b0, s3_value_q[15:0]};

@@ -23,12 +23,6 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
-# ABC maps the logic against its own delay target, which is the clock period
-# unless set, and then leaves long carry chains just inside the period. We set
-# it to the period less the 175 ps that placement and routing will take, so
-# the netlist keeps that margin. The SDC clock stays at 1,745.6 ps.
-export ABC_CLOCK_PERIOD_IN_PS ?= 1570
-
 # Memory macros placed by the RAM wrappers
 SX_MACROS = fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 \
             fakeregfile_64x64 fakeregfile_128x64

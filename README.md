@@ -115,6 +115,7 @@ one unit, and `make coverage` measures line coverage over the test list.
 | victim's share of search cost over 200 jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.496, 0.254 and 0.502 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
 | start delay of a job queued by an idle client | 19,109 cycles | one maximal job | `make test` (search_unit) |
 | discriminator and loop update per interval in a 95-interval burst | 73 and 80 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
+| worst setup slack before placement, slow corner, of sx_ingest, sx_corr, sx_disc and sx_search, each synthesized alone | +754, +279, +177 and +197 ps | +175 ps | `make synth SYNTH_UNIT=<unit>` |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
 | planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 

@@ -56,6 +56,7 @@ module sx_corr_prep
 
   typedef enum logic [3:0] {
     PrepIdle,
+    PrepBlock,
     PrepInit,
     PrepSpan,
     PrepCommand,
@@ -73,7 +74,9 @@ module sx_corr_prep
   visit_t visit_q;
   nco_t nco;
   nco_t nco_d;
+  block_t fill_block_q;
   block_t first_block_q;
+  block_t next_block_q;
   block_t ahead;
   logic noop_q;
   logic span_q;
@@ -154,12 +157,19 @@ module sx_corr_prep
   assign accept = visit_valid_i && visit_ready_o;
 
   // Ring check of blocks b0 .. b1
+  // The fill block is taken one cycle late to keep the ingest's output off
+  // this subtraction. The visit was posted several cycles before this check,
+  // and the one-block margin below covers the extra cycle.
+  always_ff @(posedge clk_i) begin
+    fill_block_q <= fill_block_i;
+  end
+
   always_comb begin
     block_t behind;
     logic [11:0] low;
     logic [3:0] slot;
 
-    behind = fill_block_i - visit_q.block;
+    behind = fill_block_q - visit_q.block;
     readable = behind != '0 && behind <= block_t'(ReadableBehind) + 1'b1 - block_t'(visit_blocks_q);
     for (int unsigned j = 0; j < 4; j++) begin
       low  = visit_q.block[11:0] - 12'(j);
@@ -312,9 +322,10 @@ module sx_corr_prep
     unique case (state_q)
       PrepIdle: begin
         if (accept) begin
-          state_d = PrepInit;
+          state_d = PrepBlock;
         end
       end
+      PrepBlock: state_d = PrepInit;
       PrepInit: state_d = PrepSpan;
       PrepSpan: begin
         if (span_done) begin
@@ -338,7 +349,7 @@ module sx_corr_prep
   // Blocks from b0 to the channel's next block, negative for a no-op. A short
   // visit starts at the next block when that lies one to three blocks into
   // the group.
-  assign ahead = first_block_q - nco_d.next_block;
+  assign ahead = first_block_q - next_block_q;
   assign short_start = visit_q.short_group && visit_q.cfg.decim &&
       ahead[BlockW-1:2] == '1 && ahead[1:0] != '0;
 
@@ -379,11 +390,19 @@ module sx_corr_prep
   always_ff @(posedge clk_i) begin
     if (accept) begin
       visit_q <= visit_i;
-      first_block_q <= visit_i.cfg.decim ? visit_i.block - block_t'(3) : visit_i.block;
     end else begin
       visit_q.nco <= nco_d;
     end
     chip_mod_q <= chip_mod_d;
+
+    // b0 is three blocks before the visit's block for a decimated group. We
+    // take it and the channel's next block from the registered visit a cycle
+    // after the accept, to keep the visit port and the state muxes off the
+    // subtraction in PrepInit.
+    if (state_q == PrepBlock) begin
+      first_block_q <= visit_q.cfg.decim ? visit_q.block - block_t'(3) : visit_q.block;
+      next_block_q  <= visit_q.init ? visit_q.cfg.start_block : visit_q.nco.next_block;
+    end
 
     if (state_q == PrepInit) begin
       blocks_q <= ahead[SpanBlocksW-1:0];
@@ -555,6 +574,7 @@ module sx_corr_prep
   `SX_ASSERT(PrepModeKnown, prep_valid_o |-> !$isunknown(prep_o.mode)
                             && prep_o.mode inside {VisitCompute, VisitNoop, VisitVoid})
   `SX_ASSERT(PrepInBound, state_q == PrepInit |-> ##[1:24] state_q == PrepOut)
+  `SX_ASSERT(NextBlockCurrent, state_q == PrepInit |-> next_block_q == nco_d.next_block)
   `SX_ASSERT(WindowsInBound, window_start |-> ##[1:18] window_done)
   `SX_ASSERT(FillingNotValid, filling_q |-> !prep_valid_q)
   `SX_ASSERT_KNOWN(VisitValidKnown, visit_valid_i)

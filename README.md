@@ -112,22 +112,23 @@ one unit, and `make coverage` measures line coverage over the test list.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| worst full-rate dump latency at 94 units, 500-cycle write response and backpressure | 6,627 cycles | 7,168 | `make test` (sys_burst_latency) |
+| worst full-rate dump latency at 94 units, 500-cycle write response and backpressure | 6,632 cycles | 7,168 | `make test` (sys_burst_latency) |
 | worst decimated dump latency, same run | 16,932 cycles | 17,920 | `make test` (sys_burst_latency) |
-| worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,839 and 17,435 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
-| worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,632 and 16,340 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
+| worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,840 and 17,436 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
+| worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,642 and 16,350 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
 | tick code phase of a decimated channel against a full-rate channel on one satellite, 4 ticks | below 0.000001 chip | 0.002 chip | `make test` (sys_tick_decim) |
 | records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,585 cycles) | 0 | `make test` (port_unit) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
-| victim's share of search cost over 200 jobs, weights 1:1 and 3:1 | 0.500 and 0.255 | 0.500 and 0.250 within 5% | `make test` (search_unit) |
-| start delay of a job queued by an idle client | 13,202 cycles | one maximal job | `make test` (search_unit) |
-| discriminator and loop update per interval in a 95-interval burst | 72 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
+| victim's share of search cost over 200 jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.496, 0.254 and 0.502 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
+| start delay of a job queued by an idle client | 19,109 cycles | one maximal job | `make test` (search_unit) |
+| discriminator and loop update per interval in a 95-interval burst | 73 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,965 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200) |
 | victim's share of search time over its 200 jobs against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.989 and 0.989, with 202 picks and 203 capture decisions as the rules give them | at least 0.500 and 0.750 | `make test` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst start delay of a victim job in the same runs, three jobs queued | 9,721,713 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200_cancel) |
+| worst setup slack before placement, slow corner, of sx_ingest, sx_corr, sx_disc and sx_search, each synthesized alone | +754, +279, +177 and +197 ps | +175 ps | `make synth SYNTH_UNIT=<unit>` |
 | RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
 | planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
@@ -148,19 +149,18 @@ setup slack +423 ps). No other unit has been laid out.
 - A hand-over into a channel whose LOOP word selects closed loop is refused,
   because the loop owns the control words there. Software hands over in open
   loop and then sets LOOP.
-- The search job cost leaves out the delay-line fill of each pass, so two
-  clients that search at very different phase steps get shares that drift
-  from their weights. A maximal job takes about 19% longer than the 112 M
-  cycles of the plan for the same reason.
+- A maximal search job takes about 134 M cycles, 19% more than the 112 M of
+  the plan, because the plan left out the delay-line fill of each pass. The
+  job cost now charges the fill, so the shares and the quantum follow it.
 - `sys_search_fair200` and `sys_search_fair200_w3` fail. The two clients take
   turns, so every job recaptures its snapshot, and 200 jobs of the victim
   need about 3.3 s of simulated time. The listed runs stop after 19 ms of
   flooding with one job of each client. Within the first quantum the clients
   alternate whatever their weights, so the short 3:1 run also misses its
-  share. By the round robin rules and the datapath's timing formulas, a full
-  3:1 run with these jobs would give the victim about 0.43 of the engine's
-  time, because every job is charged 32 steps for refinement and fine
-  frequency that a job without a detection does not spend.
+  share. Every job is also charged 32 steps for refinement and fine
+  frequency that a job without a detection does not spend, so over a full
+  3:1 run of such jobs the victim would get more engine time than its
+  weight.
 - The discriminator's overrun strobe is not counted or reported to the owner.
 - The code discriminator's output is within one LSB of zero for a peak within
   0.083 chip of a tap, so the code loop has little gain there.

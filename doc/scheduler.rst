@@ -276,9 +276,11 @@ A tick is issued as late as is safe, when its block ``T_k >> 8`` is the
 next block the ingest will post. No round of that block has started then, so
 no visit of the client has passed ``T_k``, and every channel enabled up to
 that moment is in the mask. For example, with ``T_k = 1,024,100`` the tick
-block is 4,000, and the tick is issued in the cycle after block 3,999 is
+block is 4,000, and the tick is issued two cycles after block 3,999 is
 posted, about 3,584 core cycles before block 4,000 is posted and its round
-begins. Until then a tick that lies ahead only waits. If a span post jumps
+begins. The post is registered before the next block is formed from it, and
+issue and skip decisions wait out the cycle in which that block is not yet
+known. Until then a tick that lies ahead only waits. If a span post jumps
 over the tick block while the tick waits, the tick is still issued, and its
 channels latch as late (see below).
 

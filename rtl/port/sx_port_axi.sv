@@ -113,6 +113,7 @@ module sx_port_axi
   logic active_q;
   logic [NumClients-1:0] eligible;
   logic [NumClients-1:0] ring_ok;
+  logic [NumClients-1:0] ring_open;
   logic [NumClients-1:0] candidate;
   logic [NumClients-1:0] drop_take;
 
@@ -122,49 +123,80 @@ module sx_port_axi
     for (int c = 0; c < NumClients; c++) begin
       settled[c]   = stale_q[c] == '0;
       eligible[c]  = head_valid_i[c] && settled[c] && !(busy_q && active_q == c[0]);
-      ring_ok[c]   = ring_i[c].enable && !halted_q[c] && !full_q[c] && !error_halt[c];
-      candidate[c] = eligible[c] && ring_ok[c] && outstanding_q[c] != AllCredits;
+      ring_open[c] = ring_i[c].enable && !halted_q[c] && !full_q[c];
+      ring_ok[c]   = ring_open[c] && !error_halt[c];
+      candidate[c] = eligible[c] && ring_open[c] && outstanding_q[c] != AllCredits;
       drop_take[c] = eligible[c] && !ring_ok[c];
     end
   end
 
   // Weighted round robin among clients with a record and a free credit
+  typedef struct packed {
+    logic valid;
+    logic client;
+    logic turn;
+    logic [WeightW-1:0] used;
+  } arb_t;
+
+  function automatic arb_t arbitrate(logic [NumClients-1:0] ready, logic turn,
+                                     logic [WeightW-1:0] used,
+                                     logic [NumClients-1:0][WeightW-1:0] weight);
+    arb_t result;
+    logic [WeightW-1:0] weight_granted;
+    logic [WeightW-1:0] used_next;
+
+    result = '{valid: 1'b0, client: turn, turn: turn, used: used};
+    if (ready[turn]) begin
+      result.valid = 1'b1;
+    end else if (ready[!turn]) begin
+      result.valid  = 1'b1;
+      result.client = !turn;
+    end
+
+    weight_granted = weight[result.client] == '0 ? WeightW'(1) : weight[result.client];
+    used_next = result.client == turn ? used + 1'b1 : WeightW'(1);
+    if (result.valid) begin
+      if (used_next >= weight_granted) begin
+        result.turn = !result.client;
+        result.used = '0;
+      end else begin
+        result.turn = result.client;
+        result.used = used_next;
+      end
+    end
+    return result;
+  endfunction
+
   logic turn_q, turn_d;
   logic [WeightW-1:0] used_q, used_d;
   logic grant_valid;
   logic grant_client;
-  logic [WeightW-1:0] weight_granted;
-  logic [WeightW-1:0] used_next;
   logic [NumClients-1:0] granted;
+  arb_t [NumClients:0] arb_choice;
+  arb_t arb;
 
+  // The response arrives late in the cycle, so we arbitrate once without an
+  // error and once for an error of each client, and let it pick the result.
   always_comb begin
-    grant_valid  = 1'b0;
-    grant_client = turn_q;
-    if (!busy_q) begin
-      if (candidate[turn_q]) begin
-        grant_valid = 1'b1;
-      end else if (candidate[!turn_q]) begin
-        grant_valid  = 1'b1;
-        grant_client = !turn_q;
+    arb_choice[NumClients] = arbitrate(busy_q ? '0 : candidate, turn_q, used_q, weight_i);
+    for (int c = 0; c < NumClients; c++) begin
+      arb_choice[c] =
+          arbitrate(busy_q ? '0 : candidate & ~(NumClients'(1) << c), turn_q, used_q, weight_i);
+    end
+
+    arb = arb_choice[NumClients];
+    for (int c = 0; c < NumClients; c++) begin
+      if (error_halt[c]) begin
+        arb = arb_choice[c];
       end
     end
 
+    grant_valid  = arb.valid;
+    grant_client = arb.client;
+    turn_d       = arb.turn;
+    used_d       = arb.used;
     for (int c = 0; c < NumClients; c++) begin
       granted[c] = grant_valid && grant_client == c[0];
-    end
-
-    weight_granted = weight_i[grant_client] == '0 ? WeightW'(1) : weight_i[grant_client];
-    used_next = grant_client == turn_q ? used_q + 1'b1 : WeightW'(1);
-    turn_d = turn_q;
-    used_d = used_q;
-    if (grant_valid) begin
-      if (used_next >= weight_granted) begin
-        turn_d = !grant_client;
-        used_d = '0;
-      end else begin
-        turn_d = grant_client;
-        used_d = used_next;
-      end
     end
   end
 

@@ -16,6 +16,8 @@ module sx_sched_budget
     input  logic                                               rst_ni,
     input  logic  [        ChanW:0]                            chan_split_i,
     // commits from the executor for channel chan_i of client owner_i
+    input  logic                                               lookup_i,
+    input  chan_t                                              lookup_chan_i,
     input  chan_t                                              chan_i,
     input  logic                                               owner_i,
     input  logic                                               enable_commit_i,
@@ -34,6 +36,10 @@ module sx_sched_budget
     output logic  [NumChannels-1:0]                            decim_o,
     output logic  [NumChannels-1:0][               PhaseW-1:0] phase_o,
     output gen_t  [NumChannels-1:0]                            gen_o,
+    output logic                                               chan_enabled_o,
+    output logic                                               chan_decim_o,
+    output logic  [     PhaseW-1:0]                            chan_phase_o,
+    output gen_t                                               chan_gen_o,
     output logic  [ NumClients-1:0][PhaseCountW*NumPhases-1:0] phase_count_o,
     output logic  [ NumClients-1:0][             QuarterW-1:0] cost_o,
     output logic  [       SumW-1:0]                            total_o,
@@ -65,6 +71,11 @@ module sx_sched_budget
   quarter_t [NumClients-1:0] held_d;
   quarter_t enable_charge;
   quarter_t release_charge;
+  logic chan_enabled_q;
+  logic chan_decim_q;
+  phase_t chan_phase_q;
+  gen_t chan_gen_q;
+  chan_t moved_chan;
 
   logic [NumClients-1:0] balance_start;
   logic [NumClients-1:0] balance_abort;
@@ -75,14 +86,14 @@ module sx_sched_budget
   phase_t [NumClients-1:0] move_to;
 
   assign enable_charge  = charge_of(enable_decim_i);
-  assign release_charge = charge_of(decim_q[chan_i]);
+  assign release_charge = charge_of(chan_decim_q);
 
   // Rebalancers
   // A decimated disable starts its client's rebalancer when that is idle. One
   // that lands while a move waits for its round or short visit is picked up by
   // the plan that follows the move.
   for (genvar k = 0; k < NumClients; k++) begin : gen_balance
-    assign balance_start[k] = disable_commit_i && decim_q[chan_i] && owner_i == 1'(k) &&
+    assign balance_start[k] = disable_commit_i && chan_decim_q && owner_i == 1'(k) &&
         !balancing_o[k];
     assign balance_abort[k] = disable_commit_i && owner_i == 1'(k) && chan_i == short_chan_o[k];
 
@@ -135,9 +146,9 @@ module sx_sched_budget
     end
 
     if (disable_commit_i) begin
-      if (decim_q[chan_i]) begin
+      if (chan_decim_q) begin
         held_d[owner_i] = held_d[owner_i] + release_charge;
-        phase_count_d[owner_i][phase_q[chan_i]] = phase_count_d[owner_i][phase_q[chan_i]] - 1'b1;
+        phase_count_d[owner_i][chan_phase_q] = phase_count_d[owner_i][chan_phase_q] - 1'b1;
       end else begin
         cost_d[owner_i] = cost_d[owner_i] - release_charge;
         total_d         = total_d - SumW'(release_charge);
@@ -191,18 +202,66 @@ module sx_sched_budget
     end
   end
 
-  assign enabled_o = enabled_q;
-  assign decim_o   = decim_q;
-  assign phase_o   = phase_q;
-  assign gen_o     = gen_q;
-  assign cost_o    = cost_q;
-  assign total_o   = total_q;
+  // Command channel lookup
+  // The executor's channel is looked up when its command is taken, a cycle
+  // before any commit, and then follows every change of that channel. No
+  // commit falls in the take cycle, but a move can, so it is forwarded.
+  assign moved_chan = lookup_i ? lookup_chan_i : chan_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_enabled_q <= 1'b0;
+      chan_decim_q   <= 1'b0;
+      chan_phase_q   <= '0;
+      chan_gen_q     <= '0;
+    end else begin
+      if (lookup_i) begin
+        chan_enabled_q <= enabled_q[lookup_chan_i];
+        chan_decim_q   <= decim_q[lookup_chan_i];
+        chan_phase_q   <= phase_q[lookup_chan_i];
+        chan_gen_q     <= gen_q[lookup_chan_i];
+      end else begin
+        if (enable_commit_i) begin
+          chan_enabled_q <= 1'b1;
+          chan_decim_q   <= enable_decim_i;
+          chan_gen_q     <= chan_gen_q + 1'b1;
+          if (enable_decim_i) begin
+            chan_phase_q <= enable_phase_i;
+          end
+        end
+        if (disable_commit_i) begin
+          chan_enabled_q <= 1'b0;
+        end
+      end
+      for (int k = 0; k < NumClients; k++) begin
+        if (move[k] && move_chan[k] == moved_chan) begin
+          chan_phase_q <= move_to[k];
+        end
+      end
+    end
+  end
+
+  assign chan_enabled_o = chan_enabled_q;
+  assign chan_decim_o   = chan_decim_q;
+  assign chan_phase_o   = chan_phase_q;
+  assign chan_gen_o     = chan_gen_q;
+
+  assign enabled_o      = enabled_q;
+  assign decim_o        = decim_q;
+  assign phase_o        = phase_q;
+  assign gen_o          = gen_q;
+  assign cost_o         = cost_q;
+  assign total_o        = total_q;
 
   for (genvar k = 0; k < NumClients; k++) begin : gen_counts
     assign phase_count_o[k] = phase_count_q[k];
   end
 
   `SX_ASSERT(NoCommitTogether, !(enable_commit_i && disable_commit_i))
+  `SX_ASSERT(NoCommitOnLookup, lookup_i |-> !enable_commit_i && !disable_commit_i)
+  `SX_ASSERT(
+      LookupFollowsChannel,
+      chan_enabled_q == enabled_q[chan_i] && chan_decim_q == decim_q[chan_i] && chan_phase_q == phase_q[chan_i] && chan_gen_q == gen_q[chan_i])
   `SX_ASSERT(EnableOfDisabled, enable_commit_i |-> !enabled_q[chan_i])
   `SX_ASSERT(DisableOfEnabled, disable_commit_i |-> enabled_q[chan_i])
   `SX_ASSERT(EnableNotBalancing, enable_commit_i |-> !balancing_o[owner_i])

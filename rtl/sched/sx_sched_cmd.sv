@@ -84,6 +84,9 @@ module sx_sched_cmd
   chan_reg_e word;
   logic owner;
   logic chan_enabled;
+  logic chan_decim;
+  phase_t chan_phase;
+  gen_t chan_gen;
   logic chan_busy;
   logic bad_owner;
   logic stale;
@@ -158,10 +161,9 @@ module sx_sched_cmd
   assign chan = op_q.chan;
   assign word = op_q.word;
   assign owner = {1'b0, chan} >= chan_split_i;
-  assign chan_enabled = enabled[chan];
   assign chan_busy = chan_enabled || in_engine_i[chan];
   assign bad_owner = op_q.client != owner;
-  assign stale = op_q.gen != gen[chan] && (op_lane_q == LaneW'(SrcLoop) ||
+  assign stale = op_q.gen != chan_gen && (op_lane_q == LaneW'(SrcLoop) ||
       (op_lane_q == LaneW'(SrcSearch) && op_q.op == OpCtlWrite));
   assign wrong_mode = (op_lane_q == LaneW'(SrcLoop)) != closed_q[chan];
   assign word_matches = reg_stored(
@@ -176,8 +178,8 @@ module sx_sched_cmd
     state_image = '0;
     state_image[0] = chan_enabled;
     state_image[1] = in_engine_i[chan] && !chan_enabled;
-    state_image[5:2] = gen[chan];
-    state_image[7:6] = decim[chan] ? phase[chan] : '0;
+    state_image[5:2] = chan_gen;
+    state_image[7:6] = chan_decim ? chan_phase : '0;
   end
 
   // Executor
@@ -250,7 +252,7 @@ module sx_sched_cmd
               if (!chan_enabled) begin
                 respond = 1'b1;
                 status  = AdmitBusy;
-              end else if (!(decim[chan] && planning[owner])) begin
+              end else if (!(chan_decim && planning[owner])) begin
                 respond        = 1'b1;
                 disable_commit = 1'b1;
               end
@@ -422,6 +424,8 @@ module sx_sched_cmd
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .chan_split_i    (chan_split_i),
+      .lookup_i        (take),
+      .lookup_chan_i   (grant_cmd.chan),
       .chan_i          (chan),
       .owner_i         (owner),
       .enable_commit_i (enable_commit),
@@ -438,6 +442,10 @@ module sx_sched_cmd
       .decim_o         (decim),
       .phase_o         (phase),
       .gen_o           (gen),
+      .chan_enabled_o  (chan_enabled),
+      .chan_decim_o    (chan_decim),
+      .chan_phase_o    (chan_phase),
+      .chan_gen_o      (chan_gen),
       .phase_count_o   (phase_count),
       .cost_o          (cost),
       .total_o         (total),

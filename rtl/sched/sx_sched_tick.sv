@@ -71,6 +71,8 @@ module sx_sched_tick
   logic [NumClients-1:0] at_block;
   logic [NumClients-1:0] watched_q;
   logic [NumClients-1:0] skip;
+  logic post_valid_q;
+  post_t post_q;
   block_t next_post_q;
 
   // Channel flags
@@ -119,11 +121,21 @@ module sx_sched_tick
   end
 
   // Last posted block
+  // The post is registered before its add because it arrives late from the
+  // ingest. Issue and skip wait out the cycle in which next_post_q is stale.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_post_q <= '0;
-    end else if (post_valid_i) begin
-      next_post_q <= post_i.span ? post_i.block + post_i.count : post_i.block + 1'b1;
+      post_valid_q <= 1'b0;
+      post_q       <= '0;
+      next_post_q  <= '0;
+    end else begin
+      post_valid_q <= post_valid_i;
+      if (post_valid_i) begin
+        post_q <= post_i;
+      end
+      if (post_valid_q) begin
+        next_post_q <= post_q.span ? post_q.block + post_q.count : post_q.block + 1'b1;
+      end
     end
   end
 
@@ -140,9 +152,10 @@ module sx_sched_tick
     // be posted, so channels enabled up to then are in the mask. A span that
     // jumps over the block while we wait still issues, and its channels latch
     // as late.
-    assign issue[k] = state_q[k] == TickSeek && primed_q[k] &&
+    assign issue[k] = state_q[k] == TickSeek && primed_q[k] && !post_valid_q &&
         (at_block[k] || (!ahead[k] && watched_q[k]));
-    assign skip[k] = state_q[k] == TickSeek && primed_q[k] && !ahead[k] && !watched_q[k];
+    assign skip[k] = state_q[k] == TickSeek && primed_q[k] && !post_valid_q && !ahead[k] &&
+        !watched_q[k];
 
     assign tick_batch_valid_o[k] = state_q[k] == TickBatch;
     assign tick_batch_o[k].index = index_q[k];
@@ -228,8 +241,7 @@ module sx_sched_tick
         end else if (state_q[k] == TickSeek && !primed_q[k]) begin
           index_next_q[k] <= index_next_q[k] + SampleCountW'(period_q[k]);
           primed_q[k]     <= 1'b1;
-        end else if (skip[k] ||
-                     (state_q[k] == TickBatch && tick_batch_done_i[k])) begin
+        end else if (skip[k] || (state_q[k] == TickBatch && tick_batch_done_i[k])) begin
           index_q[k]      <= index_next_q[k];
           index_next_q[k] <= index_next_q[k] + SampleCountW'(period_q[k]);
           number_q[k]     <= number_q[k] + 1'b1;

@@ -676,11 +676,14 @@ burst at a time and chooses by weighted round robin among the clients that
 hold a record and a free credit.
 
 The responses of one client return in order, because its bursts share one
-AWID. Each OKAY advances RING_WRPTR by one, so software never reads a record
-that is not in memory. The first error response halts the ring (RING_CTRL[1]),
-raises cause 1 and counts its record as dropped. No burst of the client is
-granted in that cycle or later, and the responses of bursts already
-outstanding advance nothing and count their records as dropped too. Writing 1
+AWID. The manager registers each response at its input, so the response
+changes RING_WRPTR, the credits and the halt state in the cycle after its
+handshake. Each OKAY advances RING_WRPTR by one, so software never reads a
+record that is not in memory. The first error response halts the ring
+(RING_CTRL[1]), raises cause 1 and counts its record as dropped. No burst of
+the client is granted in the cycle of its handshake or later, and the
+responses of bursts already outstanding advance nothing and count their
+records as dropped too. Writing 1
 to RING_CTRL[1] requests a restart. It takes effect once the last outstanding
 response of the client has returned, and RING_CTRL[1] reads 1 until then. The
 restart sets the issue pointer back to RING_WRPTR, so the slots of the lost

@@ -87,6 +87,10 @@ module sx_port_axi
 
   // Response channel
   logic bready_q;
+  logic b_valid_q;
+  logic [AxiIdW-1:0] b_id_q;
+  logic [1:0] b_resp_q;
+  logic [NumClients-1:0] error_now;
   logic b_take;
   logic b_okay;
   logic [NumClients-1:0] b_client;
@@ -95,12 +99,31 @@ module sx_port_axi
   logic [NumClients-1:0] lost;
   logic [NumClients-1:0] resume;
 
-  assign b_take = m_bvalid_i && bready_q;
-  assign b_okay = m_bresp_i == RespOkay;
+  // Responses are registered at the input and update the ring a cycle after
+  // their handshake, because the pointer logic behind them is too deep for
+  // the input delay. Only the grant still looks at the raw response, so no
+  // burst is granted in the cycle of an error.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_id_q    <= '0;
+      b_resp_q  <= '0;
+    end else begin
+      b_valid_q <= m_bvalid_i && bready_q;
+      if (m_bvalid_i && bready_q) begin
+        b_id_q   <= m_bid_i;
+        b_resp_q <= m_bresp_i;
+      end
+    end
+  end
+
+  assign b_take = b_valid_q;
+  assign b_okay = b_resp_q == RespOkay;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      b_client[c] = b_take && m_bid_i == AxiIdW'(c);
+      error_now[c] = m_bvalid_i && bready_q && m_bid_i == AxiIdW'(c) && m_bresp_i != RespOkay;
+      b_client[c] = b_take && b_id_q == AxiIdW'(c);
       advance[c] = b_client[c] && b_okay && !halted_q[c];
       error_halt[c] = b_client[c] && !b_okay && !halted_q[c];
       lost[c] = b_client[c] && (!b_okay || halted_q[c]);
@@ -113,19 +136,17 @@ module sx_port_axi
   logic active_q;
   logic [NumClients-1:0] eligible;
   logic [NumClients-1:0] ring_ok;
-  logic [NumClients-1:0] ring_open;
   logic [NumClients-1:0] candidate;
   logic [NumClients-1:0] drop_take;
 
-  // A burst is never granted in the cycle of an error response, so no burst
-  // leaves after the one that failed.
+  // A burst is never granted in the cycle of an error response or in the
+  // cycle it takes effect, so no burst leaves after the one that failed.
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       settled[c]   = stale_q[c] == '0;
       eligible[c]  = head_valid_i[c] && settled[c] && !(busy_q && active_q == c[0]);
-      ring_open[c] = ring_i[c].enable && !halted_q[c] && !full_q[c];
-      ring_ok[c]   = ring_open[c] && !error_halt[c];
-      candidate[c] = eligible[c] && ring_open[c] && outstanding_q[c] != AllCredits;
+      ring_ok[c]   = ring_i[c].enable && !halted_q[c] && !full_q[c] && !error_halt[c];
+      candidate[c] = eligible[c] && ring_ok[c] && outstanding_q[c] != AllCredits;
       drop_take[c] = eligible[c] && !ring_ok[c];
     end
   end
@@ -186,7 +207,7 @@ module sx_port_axi
 
     arb = arb_choice[NumClients];
     for (int c = 0; c < NumClients; c++) begin
-      if (error_halt[c]) begin
+      if (error_now[c]) begin
         arb = arb_choice[c];
       end
     end
@@ -412,7 +433,7 @@ module sx_port_axi
   `SX_ASSERT(WriteAfterAddress, m_wvalid_o |-> !m_awvalid_o)
   `SX_ASSERT(AddressAligned, m_awvalid_o |-> m_awaddr_o[RecordBytesLog2-1:0] == '0)
   `SX_ASSERT(CreditAvailable, grant_valid |-> outstanding_q[grant_client] != AllCredits)
-  `SX_ASSERT(ResponseForOutstanding, b_take |-> outstanding_q[m_bid_i] != '0)
+  `SX_ASSERT(ResponseForOutstanding, b_take |-> outstanding_q[b_id_q] != '0)
   `SX_ASSERT(BeatBufferNeverOverflows, fetch_valid_q |-> 32'(buffer_count) < BeatBufferDepth)
   `SX_ASSERT(
       IssueNeverPassesReader,

@@ -218,6 +218,7 @@ module sx_sched
       .rst_ni           (rst_ni),
       .locked_i         (part_q.locked),
       .chan_split_i     (part_q.chan_split),
+      .chan_split_next_i(part_i.chan_split),
       .quota_i          ({part_q.quota1, part_q.quota0}),
       .cmd_valid_i      (cmd_valid_i),
       .cmd_ready_o      (cmd_ready_o),

@@ -14,6 +14,7 @@ module sx_sched_cmd
     input  logic                                       rst_ni,
     input  logic                                       locked_i,
     input  logic       [        ChanW:0]               chan_split_i,
+    input  logic       [        ChanW:0]               chan_split_next_i,
     input  logic       [ NumClients-1:0][QuarterW-1:0] quota_i,
     // command lanes
     input  logic       [ NumSources-1:0]               cmd_valid_i,
@@ -83,6 +84,8 @@ module sx_sched_cmd
   chan_t chan;
   chan_reg_e word;
   logic owner;
+  logic owner_q;
+  chan_t chan_next;
   logic chan_enabled;
   logic chan_decim;
   phase_t chan_phase;
@@ -160,7 +163,7 @@ module sx_sched_cmd
   assign unused_source = ^op_q.src;
   assign chan = op_q.chan;
   assign word = op_q.word;
-  assign owner = {1'b0, chan} >= chan_split_i;
+  assign owner = owner_q;
   assign chan_busy = chan_enabled || in_engine_i[chan];
   assign bad_owner = op_q.client != owner;
   assign stale = op_q.gen != chan_gen && (op_lane_q == LaneW'(SrcLoop) ||
@@ -348,6 +351,19 @@ module sx_sched_cmd
     end
   end
 
+  // Channel owner
+  // The owner is formed a cycle early from the next channel and the next
+  // split, so the commits see a flop rather than the split compare.
+  assign chan_next = take ? grant_cmd.chan : op_q.chan;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= 1'b1;
+    end else begin
+      owner_q <= {1'b0, chan_next} >= chan_split_next_i;
+    end
+  end
+
   // Read-modify-write
   always_ff @(posedge clk_i) begin
     if (state_q == ExecMerge) begin
@@ -482,6 +498,7 @@ module sx_sched_cmd
   assign cost_o       = cost;
 
   `SX_ASSERT(OneResponse, $onehot0(rsp_valid_o))
+  `SX_ASSERT(OwnerFollowsSplit, owner_q == ({1'b0, chan} >= chan_split_i))
   `SX_ASSERT(Client0WithinQuota, cost[0] <= quota_i[0])
   `SX_ASSERT(Client1WithinQuota, cost[1] <= quota_i[1])
   `SX_ASSERT(EnableOfIdleChannel, enable_commit |-> !enabled[chan] && !in_engine_i[chan])

@@ -87,6 +87,10 @@ module sx_port_axi
 
   // Response channel
   logic bready_q;
+  logic b_valid_q;
+  logic [AxiIdW-1:0] b_id_q;
+  logic [1:0] b_resp_q;
+  logic [NumClients-1:0] error_now;
   logic b_take;
   logic b_okay;
   logic [NumClients-1:0] b_client;
@@ -95,12 +99,31 @@ module sx_port_axi
   logic [NumClients-1:0] lost;
   logic [NumClients-1:0] resume;
 
-  assign b_take = m_bvalid_i && bready_q;
-  assign b_okay = m_bresp_i == RespOkay;
+  // Responses are registered at the input and update the ring a cycle after
+  // their handshake, because the pointer logic behind them is too deep for
+  // the input delay. Only the grant still looks at the raw response, so no
+  // burst is granted in the cycle of an error.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_id_q    <= '0;
+      b_resp_q  <= '0;
+    end else begin
+      b_valid_q <= m_bvalid_i && bready_q;
+      if (m_bvalid_i && bready_q) begin
+        b_id_q   <= m_bid_i;
+        b_resp_q <= m_bresp_i;
+      end
+    end
+  end
+
+  assign b_take = b_valid_q;
+  assign b_okay = b_resp_q == RespOkay;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      b_client[c] = b_take && m_bid_i == AxiIdW'(c);
+      error_now[c] = m_bvalid_i && bready_q && m_bid_i == AxiIdW'(c) && m_bresp_i != RespOkay;
+      b_client[c] = b_take && b_id_q == AxiIdW'(c);
       advance[c] = b_client[c] && b_okay && !halted_q[c];
       error_halt[c] = b_client[c] && !b_okay && !halted_q[c];
       lost[c] = b_client[c] && (!b_okay || halted_q[c]);
@@ -116,8 +139,8 @@ module sx_port_axi
   logic [NumClients-1:0] candidate;
   logic [NumClients-1:0] drop_take;
 
-  // A burst is never granted in the cycle of an error response, so no burst
-  // leaves after the one that failed.
+  // A burst is never granted in the cycle of an error response or in the
+  // cycle it takes effect, so no burst leaves after the one that failed.
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       settled[c]   = stale_q[c] == '0;
@@ -129,42 +152,72 @@ module sx_port_axi
   end
 
   // Weighted round robin among clients with a record and a free credit
+  typedef struct packed {
+    logic valid;
+    logic client;
+    logic turn;
+    logic [WeightW-1:0] used;
+  } arb_t;
+
+  function automatic arb_t arbitrate(logic [NumClients-1:0] ready, logic turn,
+                                     logic [WeightW-1:0] used,
+                                     logic [NumClients-1:0][WeightW-1:0] weight);
+    arb_t result;
+    logic [WeightW-1:0] weight_granted;
+    logic [WeightW-1:0] used_next;
+
+    result = '{valid: 1'b0, client: turn, turn: turn, used: used};
+    if (ready[turn]) begin
+      result.valid = 1'b1;
+    end else if (ready[!turn]) begin
+      result.valid  = 1'b1;
+      result.client = !turn;
+    end
+
+    weight_granted = weight[result.client] == '0 ? WeightW'(1) : weight[result.client];
+    used_next = result.client == turn ? used + 1'b1 : WeightW'(1);
+    if (result.valid) begin
+      if (used_next >= weight_granted) begin
+        result.turn = !result.client;
+        result.used = '0;
+      end else begin
+        result.turn = result.client;
+        result.used = used_next;
+      end
+    end
+    return result;
+  endfunction
+
   logic turn_q, turn_d;
   logic [WeightW-1:0] used_q, used_d;
   logic grant_valid;
   logic grant_client;
-  logic [WeightW-1:0] weight_granted;
-  logic [WeightW-1:0] used_next;
   logic [NumClients-1:0] granted;
+  arb_t [NumClients:0] arb_choice;
+  arb_t arb;
 
+  // The response arrives late in the cycle, so we arbitrate once without an
+  // error and once for an error of each client, and let it pick the result.
   always_comb begin
-    grant_valid  = 1'b0;
-    grant_client = turn_q;
-    if (!busy_q) begin
-      if (candidate[turn_q]) begin
-        grant_valid = 1'b1;
-      end else if (candidate[!turn_q]) begin
-        grant_valid  = 1'b1;
-        grant_client = !turn_q;
+    arb_choice[NumClients] = arbitrate(busy_q ? '0 : candidate, turn_q, used_q, weight_i);
+    for (int c = 0; c < NumClients; c++) begin
+      arb_choice[c] =
+          arbitrate(busy_q ? '0 : candidate & ~(NumClients'(1) << c), turn_q, used_q, weight_i);
+    end
+
+    arb = arb_choice[NumClients];
+    for (int c = 0; c < NumClients; c++) begin
+      if (error_now[c]) begin
+        arb = arb_choice[c];
       end
     end
 
+    grant_valid  = arb.valid;
+    grant_client = arb.client;
+    turn_d       = arb.turn;
+    used_d       = arb.used;
     for (int c = 0; c < NumClients; c++) begin
       granted[c] = grant_valid && grant_client == c[0];
-    end
-
-    weight_granted = weight_i[grant_client] == '0 ? WeightW'(1) : weight_i[grant_client];
-    used_next = grant_client == turn_q ? used_q + 1'b1 : WeightW'(1);
-    turn_d = turn_q;
-    used_d = used_q;
-    if (grant_valid) begin
-      if (used_next >= weight_granted) begin
-        turn_d = !grant_client;
-        used_d = '0;
-      end else begin
-        turn_d = grant_client;
-        used_d = used_next;
-      end
     end
   end
 
@@ -380,7 +433,7 @@ module sx_port_axi
   `SX_ASSERT(WriteAfterAddress, m_wvalid_o |-> !m_awvalid_o)
   `SX_ASSERT(AddressAligned, m_awvalid_o |-> m_awaddr_o[RecordBytesLog2-1:0] == '0)
   `SX_ASSERT(CreditAvailable, grant_valid |-> outstanding_q[grant_client] != AllCredits)
-  `SX_ASSERT(ResponseForOutstanding, b_take |-> outstanding_q[m_bid_i] != '0)
+  `SX_ASSERT(ResponseForOutstanding, b_take |-> outstanding_q[b_id_q] != '0)
   `SX_ASSERT(BeatBufferNeverOverflows, fetch_valid_q |-> 32'(buffer_count) < BeatBufferDepth)
   `SX_ASSERT(
       IssueNeverPassesReader,

@@ -14,6 +14,7 @@ module sx_sched_cmd
     input  logic                                       rst_ni,
     input  logic                                       locked_i,
     input  logic       [        ChanW:0]               chan_split_i,
+    input  logic       [        ChanW:0]               chan_split_next_i,
     input  logic       [ NumClients-1:0][QuarterW-1:0] quota_i,
     // command lanes
     input  logic       [ NumSources-1:0]               cmd_valid_i,
@@ -83,7 +84,12 @@ module sx_sched_cmd
   chan_t chan;
   chan_reg_e word;
   logic owner;
+  logic owner_q;
+  chan_t chan_next;
   logic chan_enabled;
+  logic chan_decim;
+  phase_t chan_phase;
+  gen_t chan_gen;
   logic chan_busy;
   logic bad_owner;
   logic stale;
@@ -157,11 +163,10 @@ module sx_sched_cmd
   assign unused_source = ^op_q.src;
   assign chan = op_q.chan;
   assign word = op_q.word;
-  assign owner = {1'b0, chan} >= chan_split_i;
-  assign chan_enabled = enabled[chan];
+  assign owner = owner_q;
   assign chan_busy = chan_enabled || in_engine_i[chan];
   assign bad_owner = op_q.client != owner;
-  assign stale = op_q.gen != gen[chan] && (op_lane_q == LaneW'(SrcLoop) ||
+  assign stale = op_q.gen != chan_gen && (op_lane_q == LaneW'(SrcLoop) ||
       (op_lane_q == LaneW'(SrcSearch) && op_q.op == OpCtlWrite));
   assign wrong_mode = (op_lane_q == LaneW'(SrcLoop)) != closed_q[chan];
   assign word_matches = reg_stored(
@@ -176,8 +181,8 @@ module sx_sched_cmd
     state_image = '0;
     state_image[0] = chan_enabled;
     state_image[1] = in_engine_i[chan] && !chan_enabled;
-    state_image[5:2] = gen[chan];
-    state_image[7:6] = decim[chan] ? phase[chan] : '0;
+    state_image[5:2] = chan_gen;
+    state_image[7:6] = chan_decim ? chan_phase : '0;
   end
 
   // Executor
@@ -250,7 +255,7 @@ module sx_sched_cmd
               if (!chan_enabled) begin
                 respond = 1'b1;
                 status  = AdmitBusy;
-              end else if (!(decim[chan] && planning[owner])) begin
+              end else if (!(chan_decim && planning[owner])) begin
                 respond        = 1'b1;
                 disable_commit = 1'b1;
               end
@@ -346,6 +351,19 @@ module sx_sched_cmd
     end
   end
 
+  // Channel owner
+  // The owner is formed a cycle early from the next channel and the next
+  // split, so the commits see a flop rather than the split compare.
+  assign chan_next = take ? grant_cmd.chan : op_q.chan;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= 1'b1;
+    end else begin
+      owner_q <= {1'b0, chan_next} >= chan_split_next_i;
+    end
+  end
+
   // Read-modify-write
   always_ff @(posedge clk_i) begin
     if (state_q == ExecMerge) begin
@@ -422,6 +440,8 @@ module sx_sched_cmd
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .chan_split_i    (chan_split_i),
+      .lookup_i        (take),
+      .lookup_chan_i   (grant_cmd.chan),
       .chan_i          (chan),
       .owner_i         (owner),
       .enable_commit_i (enable_commit),
@@ -438,6 +458,10 @@ module sx_sched_cmd
       .decim_o         (decim),
       .phase_o         (phase),
       .gen_o           (gen),
+      .chan_enabled_o  (chan_enabled),
+      .chan_decim_o    (chan_decim),
+      .chan_phase_o    (chan_phase),
+      .chan_gen_o      (chan_gen),
       .phase_count_o   (phase_count),
       .cost_o          (cost),
       .total_o         (total),
@@ -474,6 +498,7 @@ module sx_sched_cmd
   assign cost_o       = cost;
 
   `SX_ASSERT(OneResponse, $onehot0(rsp_valid_o))
+  `SX_ASSERT(OwnerFollowsSplit, owner_q == ({1'b0, chan} >= chan_split_i))
   `SX_ASSERT(Client0WithinQuota, cost[0] <= quota_i[0])
   `SX_ASSERT(Client1WithinQuota, cost[1] <= quota_i[1])
   `SX_ASSERT(EnableOfIdleChannel, enable_commit |-> !enabled[chan] && !in_engine_i[chan])

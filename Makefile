@@ -63,6 +63,7 @@ clean:
 	rm -rf build
 
 # Synthesis and slow-corner timing through the OpenROAD flow in FLOW_HOME
+FLOW_HOME ?= /opt/orfs/flow
 SYNTH_UNIT ?= sx_top
 SYNTH_FLOW = DESIGN_NAME=$(SYNTH_UNIT) TMPDIR=/tmp nice -n 15 $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
@@ -103,7 +104,7 @@ GLS_FLAGS := --binary --timing --assert -j 2 -Wno-fatal --timescale-override 1ps
 .PHONY: gls
 
 gls:
-	@test -n "$${FLOW_HOME:-}" && test -f $(GLS_CELL_DIR)/empty.v || \
+	@test -f $(GLS_CELL_DIR)/empty.v || \
 	  { echo "gls: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@for tool in $(VERILATOR) $(GLS_IVERILOG) vvp; do \
 	  command -v $$tool > /dev/null || { echo "gls: $$tool not found"; exit 1; }; \

@@ -95,7 +95,7 @@ The tools are Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys and
 Verible. The test command, which CI runs through `.ci/run`, is:
 
 ```sh
-make lint elab formal test mutants
+make lint elab formal gls test mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis

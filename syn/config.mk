@@ -19,7 +19,13 @@ export VERILOG_DEFINES      = -D SX_ASAP7_MACROS
 export SDC_FILE             = $(SX_ROOT)/syn/constraints.sdc
 
 # Synthesis
+# The whole block keeps its large modules as hierarchy, because ABC on the
+# flattened block did not finish in an hour.
 export SYNTH_HDL_FRONTEND = slang
+ifeq ($(DESIGN_NAME),sx_top)
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
+endif
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 

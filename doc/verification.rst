@@ -514,11 +514,14 @@ Not yet verified
 ----------------
 
 The tick tests place their enables and disables in whole blocks around a
-tick, because the scheduler is free to issue the tick anywhere before the
-post of its block. A channel enabled inside that window is accepted with a
-record or without one, so no test pins down the exact cycle of the issue.
-Only the FIFO has a formal proof. ``make coverage`` is not part of CI, because it repeats every test
-with instrumented builds and would double the time of a CI run. The ordering and ownership rules of the record path, the command port
+tick. The scheduler issues a tick two cycles after the post of the block
+before the tick's block, and the ports do not show that post to the cycle, so
+a channel enabled within a few hundred cycles of it is accepted with a record
+or without one. No test pins down the exact cycle of the issue.
+
+Only the FIFO has a formal proof. ``make coverage`` is not part of CI, because
+it repeats every test with instrumented builds and would double the time of a
+CI run. The ordering and ownership rules of the record path, the command port
 and the job queues are checked by simulation only. Only ``sx_ingest`` has been
 simulated as a netlist. No top-level test has run on a netlist of the whole
 block, and no other unit has been started from X.

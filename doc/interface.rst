@@ -264,7 +264,10 @@ nothing. Setting the bit again starts over at ``k = 0`` from TICK_START.
 
 For example, with TICK_START_LO 0x0010_0000, TICK_START_HI 0 and TICK_PERIOD
 40,920, tick 2 falls on sample 0x0011_3FB0 (1,130,416). The scheduler issues a
-tick while its block is still ahead of every visit of the client. A tick whose
+tick two cycles after the ingest posts the block before the tick's block
+(``(T_k >> 8) - 1``), so about one block time (3,584 core cycles) before any
+visit reaches the tick sample. In the example that is the post of block
+4,414, whose last sample is 1,130,239. A tick whose
 block has already been posted when it comes up, because TICK_START lies in the
 past or the previous batch is still being written, is skipped without a
 record, so the tick numbers in the ring can jump.

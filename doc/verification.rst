@@ -485,12 +485,11 @@ base and the post and event payloads must be known in every core cycle, and
 at the end the counter must equal the samples taken, with one post per
 complete block and one tap sample per four samples.
 
-Only the first tap sample after reset may carry X. It is the sum of the
-group's first sample and ``dec_sum_q``, a register without reset that the
-group position masks to zero, and the synthesized adder merges that mask
-into its carry logic, where the cells resolve it pessimistically. The value
-is right for every 0 and 1 start, as the Verilator runs from random state
-show.
+Every tap sample must be known as well. The running sum of the decimation,
+``dec_sum_q``, is reset for this reason. Before it was, the group-position
+mask in front of it was merged into the adder's carry logic by synthesis, and
+the four-state cells carried its X into the tap samples although the value
+was right for every 0 and 1 start.
 
 ========================  ==========  ==========================================
 test                      simulator   result

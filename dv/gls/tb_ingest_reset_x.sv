@@ -103,10 +103,7 @@ module tb_ingest_reset_x;
       if (post_valid_o === 1'b1 && (^post_o) === 1'bx) fail("post unknown");
       if (evt_valid_o === 1'b1 && (^evt_o) === 1'bx) fail("event unknown");
       if (snap_valid_o === 1'b1 && (^snap_o[TapIndexW-1:0]) === 1'bx) fail("tap index unknown");
-      // The first group sums onto a register that has no reset and is masked
-      // off by the group position. The cells resolve that mask pessimistically
-      // from X, so the first tap sample after reset may be unknown.
-      if (snap_valid_o === 1'b1 && taps > 0 && (^snap_o) === 1'bx) begin
+      if (snap_valid_o === 1'b1 && (^snap_o) === 1'bx) begin
         fail($sformatf("tap sample unknown: %b", snap_o));
       end
     end

@@ -312,10 +312,17 @@ module sx_ingest_core
   assign dec_value.q = dec_base.q +
       {{(DecSampleW - RawSampleW) {write_q.sample.q[RawSampleW-1]}}, write_q.sample.q};
 
-  always_ff @(posedge clk_i) begin
-    if (write_q.valid) begin
+  // The running sum is reset, because a netlist started from X would
+  // otherwise carry the unknown through the group-position mask.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_sum_q <= '0;
+    end else if (write_q.valid) begin
       dec_sum_q <= dec_value;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (group_done && dec_lane != LaneW'(LastLane)) begin
       dec_lane_q[dec_lane] <= dec_value;
     end

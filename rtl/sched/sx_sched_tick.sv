@@ -216,7 +216,10 @@ module sx_sched_tick
     end else begin
       for (int k = 0; k < NumClients; k++) begin
         state_q[k]       <= state_d[k];
-        watched_q[k]     <= state_q[k] == TickSeek && primed_q[k] && ahead[k] && !at_block[k];
+        // Seen ahead of its block on a fresh post count, and kept through
+        // the stale cycles of later posts until the tick is issued or skipped
+        watched_q[k]     <= state_q[k] == TickSeek && primed_q[k] && !issue[k] && !skip[k] &&
+            (watched_q[k] || (!post_valid_q && ahead[k] && !at_block[k]));
         enable_q[k]      <= tick_cfg_i[k].enable;
         settle_q[k]      <= waiting[k];
         all_latched_q[k] <= (mask_q[k] & ~latched_q) == '0;

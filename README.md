@@ -105,8 +105,10 @@ runs the SymbiYosys proofs of `dv/formal`. `make test` builds and runs every
 test in `dv/tests.list` and ends with `N passed, N failed`. `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench
 builds with `make build TB=<name>`. `make synth` runs synthesis and
-slow-corner timing of the whole block, `make pnr PNR_UNIT=<module>` lays out
-one unit, and `make coverage` measures line coverage over the test list.
+slow-corner timing of the whole block, `make synth-units` of each unit alone,
+`make gls` simulates the synthesized ingest, `make pnr PNR_UNIT=<module>`
+lays out one unit, and `make coverage` measures line coverage over the test
+list.
 
 ## Measured results
 
@@ -115,29 +117,54 @@ one unit, and `make coverage` measures line coverage over the test list.
 | worst full-rate dump latency at 94 units, 500-cycle write response and backpressure | 6,632 cycles | 7,168 | `make test` (sys_burst_latency) |
 | worst decimated dump latency, same run | 16,932 cycles | 17,920 | `make test` (sys_burst_latency) |
 | worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,840 and 17,436 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
+| worst full-rate and decimated dump latency, ticks of both clients in the round where every channel dumps | 6,844 and 17,388 cycles, every tick record written | 7,168 and 17,920 | `make test` (sys_tick_peak) |
 | worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,642 and 16,350 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
 | tick code phase of a decimated channel against a full-rate channel on one satellite, 4 ticks | below 0.000001 chip | 0.002 chip | `make test` (sys_tick_decim) |
-| records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,585 cycles) | 0 | `make test` (port_unit) |
+| records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,608 cycles) | 0 | `make test` (port_unit) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
 | victim's share of search cost over 200 jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.496, 0.254 and 0.502 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
 | start delay of a job queued by an idle client | 19,109 cycles | one maximal job | `make test` (search_unit) |
 | discriminator and loop update per interval in a 95-interval burst | 73 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test` (sys_search_fair200, sys_search_fair200_w3) |
-| start delay of a victim job queued behind the flooder's first job, top level | 4,592,965 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200) |
+| start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200) |
 | victim's share of search time over its 200 jobs against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.989 and 0.989, with 202 picks and 203 capture decisions as the rules give them | at least 0.500 and 0.750 | `make test` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst start delay of a victim job in the same runs, three jobs queued | 9,721,713 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200_cancel) |
-| worst setup slack before placement, slow corner, of sx_ingest, sx_corr, sx_disc and sx_search, each synthesized alone | +754, +279, +177 and +197 ps | +175 ps | `make synth SYNTH_UNIT=<unit>` |
-| RTL line and branch coverage, 2,808 points | 98.5% | 90% | `make coverage` |
-| planted faults (30 rows, run unit by unit) | 26 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
+| worst start delay of a victim job in the same runs, three jobs queued | 9,721,717 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200_cancel) |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | -136 ps (sx_corr), every unit in the table below | +175 ps | `make synth-units` |
+| RTL line and branch coverage, 2,808 points, measured before the measurement tick and the timing cuts and not rerun since | 98.5% | 90% | `make coverage` |
+| planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 
 The latencies run from the front-end edge that delivers an epoch's last
-sample to the OKAY response of its record's burst. The search figures come
-from the search unit bench, whose datapath is a behavioural stand-in so that
-200 jobs fit in a test; at the top level `sys_search_fairness` runs one job of
-each client with the real datapath.
+sample to the OKAY response of its record's burst. The search shares of
+`search_unit` come from a behavioural stand-in datapath, so that 200 jobs of
+both clients fit in a test. At the top level two clients that both use the
+engine recapture a snapshot for every job, so the 200-job runs there use a
+flooder that cancels its jobs.
+
+`make synth-units` synthesizes each unit alone through the ORFS flow with the
+RAM wrappers mapped to fakeram and fakeregfile macros, and times it at the
+slow corner before placement. Ports are budgeted at 30% of the period on each
+side, and the reset trees are built by gain-based buffering. The figures are
+from the final RTL, except that the ingest and scheduler runs predate the
+reset of the ingest's decimation sum and a change of the tick watch flag.
+
+| unit | cells | flops | macros | worst setup slack |
+|---|---|---|---|---|
+| sx_ingest | 9,391 | 1,830 | 6 fakeregfile_128x64 | +634 ps |
+| sx_sched | 40,379 | 5,928 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | +286 ps |
+| sx_corr | 123,174 | 15,778 | 16 fakeram7_2048x39 | -136 ps |
+| sx_disc | 78,262 | 11,165 | 27 fakeregfile_128x64 | +75 ps |
+| sx_loop | 43,531 | 6,248 | 6 fakeregfile_128x64 | +229 ps |
+| sx_search | 125,766 | 18,035 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | -53 ps |
+| sx_port | 43,781 | 7,864 | 2 fakeregfile_128x64 | +445 ps |
+
+The worst paths of `sx_corr` and `sx_search` start at high-fanout flops (the
+accumulator's sum token, the FFT's tag), where the pre-placement repair built
+long chains of gain buffers rather than trees.
+Timed without that buffering, as the flow did before, the two units had
++279 ps and +197 ps, and `sx_disc` +177 ps.
 
 `make pnr PNR_UNIT=sx_ingest` laid out the sample ingest (9,643 cells and its
 ring macros) through the whole ASAP7 flow: every net routed, no router DRC
@@ -177,9 +204,21 @@ setup slack +423 ps). No other unit has been laid out.
   instrumented builds and would double the time of a CI run. Its last run
   lacked the data of `reset_core` and `sys_search_handover`, which failed
   there.
-- The whole block has not been synthesized since the discriminators, the
-  loop engine and the search engine joined it, so there is no current
-  figure from `make synth`. The pipelining of the engine's issue slot and the
-  scheduler's phase-count compare is therefore unmeasured, and the 175 ps
-  margin before placement is not shown. Only the sample ingest has been laid
-  out, and only its synthesized netlist has been simulated (`make gls`).
+- Three units miss the 175 ps margin before placement: `sx_corr` at
+  -136 ps and `sx_search` at -53 ps, on high-fanout nets buffered as chains,
+  and `sx_disc` at +75 ps, on the CORDIC stage whose sign bit steers the wide
+  x and y adders. Their paths were cut once this release and measured again
+  once. The other four units meet the margin.
+- The whole block has not been synthesized on the final RTL, so the paths
+  between units are timed only against the 30% port budgets of the unit runs.
+  `make synth` keeps the large modules as hierarchy, because ABC on the
+  flattened block did not finish in an hour. Only the sample ingest has been
+  laid out, and only its synthesized netlist has been simulated (`make gls`).
+- Three changes to the plan have not been through the design review: the
+  tick is issued when its block is next to be posted rather than at any
+  earlier point, a tick record enters the record FIFO only while it is
+  empty, and the search job cost includes the delay-line fill.
+- The loop bench never drives the C/N0 noise sum past 46 bits, so the
+  normalization shift in front of the divider is not exercised.
+- `rtl/search/sx_search_fft.sv` has about 690 lines of logic after its
+  timing cuts, past the house limit of about 600, and is not yet split.

@@ -6,6 +6,8 @@ package sx_pkg;
   localparam int unsigned ChanW = 7;
   localparam int unsigned NumClients = 2;
   localparam int unsigned GenW = 4;
+  // Raw samples from a visit's first sample to its tick, up to four blocks
+  localparam int unsigned TickOffsetW = 10;
 
   // Time base and rings
   localparam int unsigned SampleCountW = 40;
@@ -221,7 +223,7 @@ package sx_pkg;
     logic       init;
     logic       short_group;
     logic       tick;
-    logic [9:0] tick_offset;
+    logic [TickOffsetW-1:0] tick_offset;
     cfg_t       cfg;
     ctl_t       ctl;
     nco_t       nco;
@@ -247,7 +249,7 @@ package sx_pkg;
     logic                        spanned;
     logic [2:0]                  blocks;
     logic                        tick;
-    logic [9:0]                  tick_offset;
+    logic [TickOffsetW-1:0]      tick_offset;
     logic [ChipW-1:0]            prim_len_m1;
     logic [SecW-1:0]             sec_len_m1;
     logic [ChipW-1:0]            dump_len_m1;

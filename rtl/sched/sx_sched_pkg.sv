@@ -42,7 +42,6 @@ package sx_sched_pkg;
   } tick_state_e;
 
   localparam int unsigned TickTagW = 3;
-  localparam int unsigned TickOffsetW = 10;
 
   // Registers with storage, and the word that holds each
   function automatic logic reg_stored(chan_reg_e word);

@@ -479,9 +479,11 @@ module sx_port
   `SX_ASSERT(SearchOnlyLocked, srch_req_valid_o |-> part_q.part.locked)
   `SX_ASSERT(CodeWordOwned,
              code_req_valid_o |-> code_owner == ({1'b0, code_req_addr_o} >= part_q.part.code_split))
+  `SX_ASSERT(TickBatchOwned0,
+             tick_batch_valid_i[0] |-> (tick_batch_mask_i[0] >> part_q.part.chan_split) == '0)
   `SX_ASSERT(
-      TickBatchOwned,
-      (tick_batch_valid_i[0] |-> (tick_batch_mask_i[0] >> part_q.part.chan_split) == '0) and(tick_batch_valid_i[1] |-> (tick_batch_mask_i[1] & ~({NumChannels{1'b1}} << part_q.part.chan_split)) == '0))
+      TickBatchOwned1,
+      tick_batch_valid_i[1] |-> (tick_batch_mask_i[1] & ~({NumChannels{1'b1}} << part_q.part.chan_split)) == '0)
   `SX_ASSERT(DumpChannelOwned,
              dump_valid_i |-> dump_i.client == ({1'b0, dump_i.chan} >= part_q.part.chan_split))
   `SX_ASSERT(

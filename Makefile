@@ -20,7 +20,7 @@ MACRO_BB := syn/asap7_macros_bb.v
 SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
   --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2
 
-.PHONY: all lint elab test build format clean mutants formal coverage
+.PHONY: all lint elab test test-long build format clean mutants formal coverage
 
 all: lint elab test
 
@@ -43,6 +43,10 @@ elab:
 
 test:
 	python3 dv/run_tests.py -j $(JOBS)
+
+# The 200-job search fairness runs, past the CI budget
+test-long:
+	python3 dv/run_tests.py -j $(JOBS) --tests dv/tests_long.list --timeout 7200
 
 build:
 	@test -n "$(TB)" || { echo "usage: make build TB=<testbench>"; exit 2; }

@@ -52,7 +52,12 @@ A visit takes 36 engine cycles, 32 of compute and four for the context swap,
 so a block of 3,584 cycles holds 99 visits. Admission keeps the demand at 94
 units of full-rate work (376 quarter units), and a round never holds more than
 95 visits. A full-rate dump must reach memory within 7,168 cycles of its last
-sample and a decimated one within 17,920.
+sample and a decimated one within 17,920. The time runs from the front-end
+edge that delivers the epoch's last sample to the cycle in which the last
+write beat of the dump's record is accepted on the manager port. The write
+response that follows belongs to the memory system, and a 500-cycle response
+would not fit after a round of 95 visits that starts 3,570 cycles after an
+epoch ending on the first sample of a block.
 
 =========================  =========================================
 memory                     organisation

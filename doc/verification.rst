@@ -198,6 +198,14 @@ must reach its weight and may exceed it, since client 1 leaves the engine
 almost idle in its turns. The value of these runs lies in the 200 picks and
 captures that are checked against the rules with the real datapath.
 
+The 200-job runs take about 15 minutes each on a quiet machine, so they sit
+in ``dv/tests_long.list`` and run by ``make test-long``, outside CI, together
+with the two 19 ms runs above. ``make test`` runs the same cancelling-flooder
+test at both weights for 25 victim jobs (``sys_search_fair_cancel`` and
+``sys_search_fair_cancel_w3``, ``+victim_jobs=25``), with every check of the
+long runs. The first victim jobs wait for captures, so those 25 jobs take
+17.5 ms of simulated time and about 450 s of one core.
+
 Tracking checks
 ---------------
 

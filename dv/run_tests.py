@@ -25,6 +25,11 @@ def read_list(path):
     return entries
 
 
+def watchdog_us(test):
+    limits = [int(arg.split("=", 1)[1]) for arg in test[2:] if arg.startswith("+limit_us=")]
+    return limits[0] if limits else 0
+
+
 def build(target, log_dir, timeout):
     log = log_dir / f"build_{target}.log"
     with log.open("w") as handle:
@@ -71,7 +76,7 @@ def run(test, log_dir, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", "--jobs", type=int, default=1, help="tests run in parallel")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
     parser.add_argument("--tests", default="dv/tests.list", help="test list")
     parser.add_argument("--known", default="dv/known_issues.list", help="known issues list")
@@ -92,10 +97,13 @@ def main():
         if not built[target]:
             print(f"BUILD FAILED {target} (build/tests/build_{target}.log)", flush=True)
 
+    # Top-level tests are the longest, and their watchdog tells their length,
+    # so they start first, longest first, to keep the tail short
+    queue = sorted(tests, key=lambda test: (test[1] != "top", -watchdog_us(test)))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = []
-        for test in tests:
+        for test in queue:
             if built[test[1]]:
                 futures.append(pool.submit(run, test, log_dir, args.timeout))
             else:

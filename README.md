@@ -102,7 +102,10 @@ make lint elab formal gls test mutants
 builds. `make elab` elaborates the synthesis build in Yosys and fails on any
 latch, combinational loop, undriven or multiply driven net. `make formal`
 runs the SymbiYosys proofs of `dv/formal`. `make test` builds and runs every
-test in `dv/tests.list` and ends with `N passed, N failed`. `make mutants`
+test in `dv/tests.list` and ends with `N passed, N failed`. `make test-long`
+runs the 200-job search fairness tests of `dv/tests_long.list`, which take
+about 15 minutes each and stay outside CI; `make test` runs the
+cancelling-flooder test for 25 victim jobs with the same checks. `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench
 builds with `make build TB=<name>`. `make synth` runs synthesis and
 slow-corner timing of the whole block, `make synth-units` of each unit alone,
@@ -127,10 +130,10 @@ list.
 | victim's share of search cost over 200 jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.496, 0.254 and 0.502 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
 | start delay of a job queued by an idle client | 19,109 cycles | one maximal job | `make test` (search_unit) |
 | discriminator and loop update per interval in a 95-interval burst | 73 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
-| victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test` (sys_search_fair200, sys_search_fair200_w3) |
-| start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200) |
-| victim's share of search time over its 200 jobs against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.989 and 0.989, with 202 picks and 203 capture decisions as the rules give them | at least 0.500 and 0.750 | `make test` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst start delay of a victim job in the same runs, three jobs queued | 9,721,717 cycles | one maximal job (133.5 M cycles) | `make test` (sys_search_fair200_cancel) |
+| victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
+| start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
+| victim's share of search time over its 200 jobs against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.989 and 0.989, with 202 picks and 203 capture decisions as the rules give them | at least 0.500 and 0.750 | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
+| worst start delay of a victim job in the same runs, three jobs queued | 9,721,717 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200_cancel) |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | -136 ps (sx_corr), every unit in the table below | +175 ps | `make synth-units` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and the timing cuts and not rerun since | 98.5% | 90% | `make coverage` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |

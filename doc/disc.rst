@@ -30,13 +30,14 @@ div_req_ready_o    out  1                   the divide request is taken
 div_req_i          in   ``div_req_t``       48-bit numerator, 32-bit divisor, unsigned
 div_rsp_valid_o    out  1                   one-cycle strobe with the loop engine's quotient
 div_rsp_quot_o     out  32                  quotient, valid with ``div_rsp_valid_o``
-overrun_o          out  1                   one-cycle strobe when a dump or interval is lost
+lost_valid_o       out  1                   one-cycle strobe for each lost interval
+lost_client_o      out  1                   owner of the channel that lost it
 =================  ===  ==================  ===================================================
 
 All ports belong to ``clk_i``. The result port follows the usual valid and
 ready rules: ``out_o`` holds still while ``out_valid_o`` is high and
 ``out_ready_i`` is low. ``out_valid_o``, ``div_req_ready_o``,
-``div_rsp_valid_o`` and ``overrun_o`` are low during reset. A dump during
+``div_rsp_valid_o`` and ``lost_valid_o`` are low during reset. A dump during
 reset is ignored, and a dump in the first cycle after it is taken. The loop
 engine must take ``div_rsp_valid_o`` whenever it comes, since the response
 has no ready. It gets exactly one response per accepted request, in request
@@ -75,13 +76,44 @@ generation ``g`` is handled as follows:
    dump that does not start an interval is dropped.
 
 An offset of ``K`` or more never matches, so such a channel never produces a
-result. A finished interval is queued for the update stage unless the
-channel's other entry still holds an unprocessed interval. In that case the
-new interval is dropped and ``overrun_o`` pulses. A dump that finds both slots
-taken is dropped, ``overrun_o`` pulses, and the channel's open interval
-becomes invalid if a later dump continues it. A falling ``enabled_i`` bit
-closes the channel's open interval and forgets its previous prompt, so the
-next result after an enable has ``first`` set.
+result. A falling ``enabled_i`` bit closes the channel's open interval and
+forgets its previous prompt, so the next result after an enable has ``first``
+set.
+
+Lost intervals
+~~~~~~~~~~~~~~
+
+A finished interval is queued for the update stage unless the channel's
+other entry still holds a finished interval that the update stage has not
+yet taken from the queue. In that case both entries of the channel are full.
+The new interval is dropped, the older one is kept, and this is what we call
+a lost interval. It is the only drop that counts as one. For each lost
+interval the intake
+
+#. pulses ``lost_valid_o`` for one cycle with ``lost_client_o`` set to the
+   ``client`` of the interval's last dump, 15 cycles after that dump
+   arrives at an idle intake, and
+#. sets the channel's lost flag. The next interval of the channel that is
+   queued carries the flag in its result (``lost``), and queuing it clears
+   the flag. Several losses in a row therefore give one flagged result.
+
+The rising edge of a channel's ``enabled_i`` bit starts it afresh. The lost
+flag, which is also cleared while the bit is low, cannot reach the new
+generation, and a finished interval of the channel that still waits in the
+queue no longer holds the second entry. The update stage discards such an
+interval without a result when it reaches it, so both entries are free for
+the new generation and its first intervals are never lost for the old one.
+Each queued interval also carries its generation, and the update stage
+discards one whose entry holds another generation by the time it is read.
+
+Two other drops are not lost intervals. A dump of a disabled channel, or one
+that starts no interval, is dropped by the rules above. A dump that finds
+both intake slots taken is dropped too, and the channel's open interval
+becomes invalid if a later dump continues it. That is the dump-slot overrun,
+which the engine's pace rules out: at most one dump arrives per 36-cycle
+visit and the intake takes 14 cycles per dump. It is reported only through
+the invalid flag of the interval. If the dropped dump would have opened or
+closed its interval, that interval never finishes and leaves no trace.
 
 An interval is invalid when any of its dumps has ``invalid`` set, when
 ``taps_n`` differs between its dumps, or when one of its dumps was lost.
@@ -303,6 +335,7 @@ epoch          32 bits          epoch count of the interval's first dump
 invalid        1 bit            see the intake rules
 saturated      1 bit            an accumulator saturated in one of the dumps
 first          1 bit            no previous interval of this generation
+lost           1 bit            an earlier interval of the channel was lost
 trk            ``trk_cfg_t``    tracking settings of the last dump
 carr_freq      48 bits          engine's running carrier frequency at the last dump
 code_rate      32 bits          code rate at the last dump

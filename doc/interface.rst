@@ -139,8 +139,9 @@ offset  name             access  reset       fields
 0x06C   RING_WRPTR       RO      0           [31:0] records written by hardware
 0x070   RING_CTRL        RW      0           [0] enable, [1] halted (W1C, restarts)
 0x074   RING_DROPS       RO      0           [31:0] records dropped, saturating
-0x080   IRQ_STATUS       W1C     0           [9:0] interrupt causes, below
-0x084   IRQ_ENABLE       RW      0           [9:0] same bits as IRQ_STATUS
+0x078   LOST_INTERVALS   RO      0           [31:0] tracking intervals lost, saturating
+0x080   IRQ_STATUS       W1C     0           [10:0] interrupt causes, below
+0x084   IRQ_ENABLE       RW      0           [10:0] same bits as IRQ_STATUS
 0x088   IRQ_THRESHOLD    RW      1           [15:0] unread records that raise the record cause
 0x090   TIME_LO          RO      0           [31:0] sample counter; a read latches TIME_HI
 0x094   TIME_HI          RO      0           [7:0] sample counter bits 39:32 at the last TIME_LO read
@@ -205,7 +206,7 @@ code   name          meaning
 Interrupts
 ^^^^^^^^^^
 
-Each client has ten causes in IRQ_STATUS, and its ``irq_o`` bit is high
+Each client has eleven causes in IRQ_STATUS, and its ``irq_o`` bit is high
 while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. The level follows the
 registers in the same cycle. A W1C write clears the bits written as 1, but a
 cause that is set in the cycle of the write stays set.
@@ -228,13 +229,50 @@ bit  cause               set when
 9    tick complete       the last record of one of the client's tick batches
                          has left the tick builder, or a batch with no channel
                          has completed
+10   interval lost       LOST_INTERVALS counts a lost interval (also once it
+                         saturates)
 ===  ==================  ======================================================
 
-Events set causes 3 and 4 in both clients. Causes 6 to 9 belong to the
+Events set causes 3 and 4 in both clients. Cause 10 belongs to the owner of
+the channel that lost the interval. Causes 6 to 9 belong to the
 record's client and are set when the port takes the record in, whether or not
 it later reaches the ring. The record cause compares the
 pointers a few cycles after the advance, so a RING_RDPTR write that lands
 within three cycles of it may or may not be taken into account.
+
+Lost intervals
+^^^^^^^^^^^^^^
+
+The discriminator keeps two coherent-sum entries per channel, one that
+accumulates and one that holds a finished interval until the update stage
+takes it. When an interval finishes while the other entry is still waiting,
+the channel's entries are full, and the new interval is dropped as
+:doc:`disc` describes. Such a lost interval is reported to the channel's
+owner in three ways:
+
+- LOST_INTERVALS of the owner counts it. The register counts up by one per
+  lost interval and stops at 0xFFFF_FFFF. It is cleared only by the core
+  reset, and a write to it gets SLVERR like any read-only register.
+- Cause 10 of the owner is set, also when the counter has saturated.
+- Bit 30 is set in the first tracking record of the channel that is sent for
+  an interval finishing after the lost one (see `Records`_ and :doc:`loop`).
+
+The count and the cause change a few cycles after the interval's last dump
+reaches the discriminator, always before the tracking record that carries
+the flag. The other client's counter, causes and records never change.
+
+An enable starts the channel afresh. The lost flag of the previous
+generation is cleared, and a finished interval that still waits for the
+update stage is discarded without a result, so the new generation never
+finds its second entry taken. A disable and quick re-enable therefore never
+counts a loss, and no record of the new generation carries a loss of the old
+one.
+
+For example, if the loop engine stops taking results, the update stage holds
+the one result it has ready, and each channel keeps one more finished
+interval in the queue. Every further interval of a channel is then lost and
+adds one to its owner's LOST_INTERVALS until the loop engine takes results
+again.
 
 Measurement tick
 ^^^^^^^^^^^^^^^^
@@ -552,6 +590,7 @@ bits        field
 27          ``freq_valid``
 28          first interval after a seed
 29          C/N0 valid
+30          lost interval, one was lost since the channel's previous tracking record
 63:32       ``epoch`` of the interval
 95:64       prompt I
 127:96      prompt Q
@@ -785,6 +824,7 @@ tick_batch_done_o   out  2                               the batch has been writ
 tick_rd_en_o        out  1                               read of the tick latch store
 tick_rd_chan_o      out  ``chan_t``                      channel read, absolute
 tick_rd_data_i      in   ``tick_entry_t``                the channel's entry, one cycle after the read
+lost_i              in   2                               one cycle per interval lost on a channel of client ``c`` (bit ``c``)
 ==================  ===  ==============================  ==========================================================
 
 The port sends the next search request only after the answer to the last one.

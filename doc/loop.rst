@@ -68,6 +68,14 @@ count and the C/N0 sums unchanged and sends no commands. It still counts
 towards the record period, and a tracking record that falls on it carries the
 invalid flag.
 
+The channel's state also holds a lost flag. An interval whose result has
+``lost`` set (the discriminator dropped an earlier interval of the channel)
+sets it, a seed clears it before the interval's own ``lost`` is added, and a
+tracking record sends it in bit 30 and clears it. The first tracking record
+sent for an interval that finished after a lost one therefore carries the
+flag, whether or not the interval that brought it was due for a record, and
+no record of a new generation carries a loss of the previous one.
+
 Modules
 -------
 
@@ -259,6 +267,7 @@ bits        field
 27          ``freq_valid``
 28          first interval after a seed
 29          C/N0 valid
+30          lost interval, see `Operation`_
 63:32       ``epoch`` of the interval
 95:64       prompt I
 127:96      prompt Q

@@ -216,17 +216,17 @@ package sx_pkg;
   // Scheduler to engine: one visit with its context. A short visit of a moved
   // decimated channel starts at the channel's next block.
   typedef struct packed {
-    chan_t      chan;
-    logic       client;
-    gen_t       gen;
-    block_t     block;
-    logic       init;
-    logic       short_group;
-    logic       tick;
+    chan_t                  chan;
+    logic                   client;
+    gen_t                   gen;
+    block_t                 block;
+    logic                   init;
+    logic                   short_group;
+    logic                   tick;
     logic [TickOffsetW-1:0] tick_offset;
-    cfg_t       cfg;
-    ctl_t       ctl;
-    nco_t       nco;
+    cfg_t                   cfg;
+    ctl_t                   ctl;
+    nco_t                   nco;
   } visit_t;
 
   typedef enum logic [1:0] {
@@ -270,16 +270,16 @@ package sx_pkg;
 
   // Engine to discriminator and ports: one closed epoch
   typedef struct packed {
-    chan_t               chan;
-    logic                client;
-    gen_t                gen;
-    logic [EpochW-1:0]   epoch;
-    logic [TapsW-1:0]    taps_n;
-    logic                invalid;
-    logic                saturated;
-    logic                span;
-    logic [SkippedW-1:0] skipped;
-    logic                rec_raw;
+    chan_t                       chan;
+    logic                        client;
+    gen_t                        gen;
+    logic [EpochW-1:0]           epoch;
+    logic [TapsW-1:0]            taps_n;
+    logic                        invalid;
+    logic                        saturated;
+    logic                        span;
+    logic [SkippedW-1:0]         skipped;
+    logic                        rec_raw;
     trk_cfg_t                    trk;
     logic signed [CarrFreqW-1:0] carr_freq;
     logic [CodeRateW-1:0]        code_rate;
@@ -404,27 +404,28 @@ package sx_pkg;
   localparam int unsigned EnvW = CohW;
 
   typedef struct packed {
-    chan_t                   chan;
-    logic                    client;
-    gen_t                    gen;
-    logic [EpochW-1:0]       epoch;
-    logic                    invalid;
-    logic                    saturated;
-    logic                    first;
-    trk_cfg_t                trk;
+    chan_t                       chan;
+    logic                        client;
+    gen_t                        gen;
+    logic [EpochW-1:0]           epoch;
+    logic                        invalid;
+    logic                        saturated;
+    logic                        first;
+    logic                        lost;
+    trk_cfg_t                    trk;
     logic signed [CarrFreqW-1:0] carr_freq;
-    logic [CodeRateW-1:0]    code_rate;
-    logic [TapsW-1:0]        taps_n;
-    logic signed [CohW-1:0]  prompt_i;
-    logic signed [CohW-1:0]  prompt_q;
-    logic signed [CohW-1:0]  data_i;
-    logic signed [CohW-1:0]  data_q;
-    logic [EnvW-1:0]         peak_env;
-    logic [3:0]              code_case;
-    logic signed [15:0]      code_err;
-    logic signed [15:0]      phase_err;
-    logic                    freq_valid;
-    logic signed [15:0]      freq_err;
+    logic [CodeRateW-1:0]        code_rate;
+    logic [TapsW-1:0]            taps_n;
+    logic signed [CohW-1:0]      prompt_i;
+    logic signed [CohW-1:0]      prompt_q;
+    logic signed [CohW-1:0]      data_i;
+    logic signed [CohW-1:0]      data_q;
+    logic [EnvW-1:0]             peak_env;
+    logic [3:0]                  code_case;
+    logic signed [15:0]          code_err;
+    logic signed [15:0]          phase_err;
+    logic                        freq_valid;
+    logic signed [15:0]          freq_err;
   } disc_out_t;
 
   // Search jobs, as the port hands them over with global code and channel
@@ -432,22 +433,22 @@ package sx_pkg;
   localparam int unsigned SearchSlotW = $clog2(SearchSlots);
 
   typedef struct packed {
-    logic [CodeAddrW-1:0]  code_base;
-    logic [ChipW-1:0]      code_len_m1;
-    logic                  boc;
-    logic [CodeRateW-1:0]  code_rate;
-    logic [15:0]           start_phase;
-    logic [10:0]           phases_m1;
-    logic [7:0]            step;
-    logic [5:0]            bins_m1;
-    logic signed [31:0]    center_hz;
-    logic [15:0]           spacing_hz;
-    logic [2:0]            noncoh_m1;
-    logic [15:0]           threshold;
-    logic                  fine;
-    logic                  reuse;
-    logic                  handover;
-    chan_t                 handover_chan;
+    logic [CodeAddrW-1:0] code_base;
+    logic [ChipW-1:0]     code_len_m1;
+    logic                 boc;
+    logic [CodeRateW-1:0] code_rate;
+    logic [15:0]          start_phase;
+    logic [10:0]          phases_m1;
+    logic [7:0]           step;
+    logic [5:0]           bins_m1;
+    logic signed [31:0]   center_hz;
+    logic [15:0]          spacing_hz;
+    logic [2:0]           noncoh_m1;
+    logic [15:0]          threshold;
+    logic                 fine;
+    logic                 reuse;
+    logic                 handover;
+    chan_t                handover_chan;
   } srch_job_t;
 
   typedef enum logic [1:0] {
@@ -456,10 +457,10 @@ package sx_pkg;
   } srch_op_e;
 
   typedef struct packed {
-    logic             client;
-    srch_op_e         op;
+    logic                   client;
+    srch_op_e               op;
     logic [SearchSlotW-1:0] slot;
-    srch_job_t        job;
+    srch_job_t              job;
   } srch_req_t;
 
   typedef enum logic [1:0] {
@@ -469,7 +470,7 @@ package sx_pkg;
   } job_status_e;
 
   typedef struct packed {
-    job_status_e      status;
+    job_status_e            status;
     logic [SearchSlotW-1:0] slot;
   } srch_rsp_t;
 

@@ -28,13 +28,15 @@ module sx_disc
     output logic                div_rsp_valid_o,
     output logic [DivQuotW-1:0] div_rsp_quot_o,
 
-    output logic overrun_o
+    output logic lost_valid_o,
+    output logic lost_client_o
 );
 
   // Intake
   logic finished_valid;
   logic finished_ready;
   finished_t finished;
+  logic finished_stale;
   logic upd_rd_valid;
   logic upd_rd_ready;
   logic [CohAddrW-1:0] upd_rd_addr;
@@ -49,11 +51,13 @@ module sx_disc
       .done_valid_o  (finished_valid),
       .done_ready_i  (finished_ready),
       .done_o        (finished),
+      .done_stale_o  (finished_stale),
       .upd_rd_valid_i(upd_rd_valid),
       .upd_rd_ready_o(upd_rd_ready),
       .upd_rd_addr_i (upd_rd_addr),
       .rd_data_o     (rd_data),
-      .overrun_o     (overrun_o)
+      .lost_valid_o  (lost_valid_o),
+      .lost_client_o (lost_client_o)
   );
 
   // Update stage
@@ -69,6 +73,7 @@ module sx_disc
       .done_valid_i   (finished_valid),
       .done_ready_o   (finished_ready),
       .done_i         (finished),
+      .done_stale_i   (finished_stale),
       .rd_valid_o     (upd_rd_valid),
       .rd_ready_i     (upd_rd_ready),
       .rd_addr_o      (upd_rd_addr),
@@ -131,7 +136,7 @@ module sx_disc
   `SX_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `SX_ASSERT_KNOWN(DivReadyKnown, div_req_ready_o)
   `SX_ASSERT_KNOWN(DivResponseKnown, div_rsp_valid_o)
-  `SX_ASSERT_KNOWN(OverrunKnown, overrun_o)
+  `SX_ASSERT_KNOWN(LostKnown, lost_valid_o)
   `SX_ASSERT(LoopRequestHeld, div_req_valid_i && !div_req_ready_o |=> div_req_valid_i)
   `SX_ASSERT(OneGrant, !(grant_loop && grant_update))
   `SX_ASSERT(LoopWaitsAtMostOneTurn,

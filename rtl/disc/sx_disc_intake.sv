@@ -3,7 +3,9 @@
 // cycle, read the channel's accumulating entry into a register, decide whether
 // the dump continues, starts or misses an interval, and write the sums back. Each
 // channel has two entries, so a finished interval can wait for the update
-// stage while the next one accumulates.
+// stage while the next one accumulates. An interval that finishes while the
+// other entry still waits is lost: we report it with its owner and flag the
+// channel's next queued interval.
 
 `include "sx_assert.svh"
 
@@ -22,6 +24,7 @@ module sx_disc_intake
     output logic      done_valid_o,
     input  logic      done_ready_i,
     output finished_t done_o,
+    output logic      done_stale_o,
 
     // Update stage read of a finished entry, data in the next cycle
     input  logic                      upd_rd_valid_i,
@@ -29,7 +32,8 @@ module sx_disc_intake
     input  logic       [CohAddrW-1:0] upd_rd_addr_i,
     output coh_entry_t                rd_data_o,
 
-    output logic overrun_o
+    output logic lost_valid_o,
+    output logic lost_client_o
 );
 
   localparam int unsigned ModBitsPerCycle = 4;
@@ -160,15 +164,19 @@ module sx_disc_intake
 
   // Per-channel state
   logic [NumChannels-1:0] open_q;
-  logic [NumChannels-1:0] bank_q;
+  logic [NumChannels-1:0][TurnW-1:0] turn_q;
   logic [NumChannels-1:0] pending_q;
   logic [NumChannels-1:0] lost_q;
+  logic [NumChannels-1:0] dropped_q;
+  logic [NumChannels-1:0] enabled_q;
+  logic [NumChannels-1:0] enable_rise;
   chan_t chan;
   logic [CohAddrW-1:0] work_addr;
   logic [CohAddrW-1:0] work_addr_q;
 
-  assign chan      = work_q.chan;
-  assign work_addr = {bank_q[chan], chan};
+  assign chan        = work_q.chan;
+  assign work_addr   = {turn_q[chan][0], chan};
+  assign enable_rise = enabled_i & ~enabled_q;
 
   // The entry's address is taken during StMod, as the bank lookup is too slow
   // for the macro's address pins. Only this dump's own write flips the bank.
@@ -276,7 +284,8 @@ module sx_disc_intake
   end
 
   logic writing;
-  logic overrun_q;
+  logic lost_valid_q;
+  logic lost_client_q;
   logic finishing;
   logic queue_in_ready;
   logic push;
@@ -289,13 +298,19 @@ module sx_disc_intake
   assign refused   = finishing && !push;
   assign fifo_pop  = writing;
 
-  // Finished-interval queue; a channel is in it at most once
+  // Finished-interval queue
+  // A channel has at most one current interval in the queue, the one of its
+  // last turn while pending. Older ones were queued before an enable and are
+  // stale, and so is the current one once an enable has cleared pending.
   finished_t queue_in;
   logic queue_pop;
   logic [7:0] queue_count;
+  logic head_current;
 
-  assign queue_in  = '{chan: chan, bank: bank_q[chan]};
-  assign queue_pop = done_valid_o && done_ready_i;
+  assign queue_in     = '{chan: chan, turn: turn_q[chan], lost: dropped_q[chan]};
+  assign queue_pop    = done_valid_o && done_ready_i;
+  assign head_current = done_o.turn == TurnW'(turn_q[done_o.chan] - 1'b1);
+  assign done_stale_o = !head_current || !pending_q[done_o.chan];
 
   sx_fifo #(
       .Width($bits(finished_t)),
@@ -313,13 +328,17 @@ module sx_disc_intake
       .count_o    (queue_count)
   );
 
-  // A disabled channel forgets its open interval
+  // A disabled channel forgets its open interval and its lost flag
   logic [NumChannels-1:0] open_d;
   logic [NumChannels-1:0] lost_d;
+  logic [NumChannels-1:0] pending_d;
+  logic [NumChannels-1:0] dropped_d;
 
   always_comb begin
-    open_d = open_q;
-    lost_d = lost_q;
+    open_d    = open_q;
+    lost_d    = lost_q;
+    pending_d = pending_q;
+    dropped_d = dropped_q;
     if (writing) begin
       open_d[chan] = (continues_q || starts_q) && !finishes_q;
       lost_d[chan] = 1'b0;
@@ -327,26 +346,43 @@ module sx_disc_intake
     if (dump_lost) begin
       lost_d[dump_i.chan] = 1'b1;
     end
+    if (push) begin
+      pending_d[chan] = 1'b1;
+      dropped_d[chan] = 1'b0;
+    end
+    if (refused) begin
+      dropped_d[chan] = 1'b1;
+    end
+    if (queue_pop && head_current) begin
+      pending_d[done_o.chan] = 1'b0;
+    end
     open_d &= enabled_i;
     lost_d &= enabled_i;
+    dropped_d &= enabled_i;
+    pending_d &= ~enable_rise;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q    <= '0;
-      bank_q    <= '0;
       pending_q <= '0;
       lost_q    <= '0;
+      dropped_q <= '0;
+      enabled_q <= '0;
     end else begin
-      open_q <= open_d;
-      lost_q <= lost_d;
-      if (push) begin
-        bank_q[chan]    <= !bank_q[chan];
-        pending_q[chan] <= 1'b1;
-      end
-      if (queue_pop) begin
-        pending_q[done_o.chan] <= 1'b0;
-      end
+      open_q    <= open_d;
+      lost_q    <= lost_d;
+      pending_q <= pending_d;
+      dropped_q <= dropped_d;
+      enabled_q <= enabled_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+    end else if (push) begin
+      turn_q[chan] <= turn_q[chan] + 1'b1;
     end
   end
 
@@ -354,11 +390,15 @@ module sx_disc_intake
   // at the macro's data pins. The next read of the entry comes much later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q   <= 1'b0;
-      overrun_q <= 1'b0;
+      write_q       <= 1'b0;
+      lost_valid_q  <= 1'b0;
+      lost_client_q <= 1'b0;
     end else begin
-      write_q   <= ram_wr_en;
-      overrun_q <= dump_lost || refused;
+      write_q      <= ram_wr_en;
+      lost_valid_q <= refused;
+      if (refused) begin
+        lost_client_q <= work_q.client;
+      end
     end
   end
 
@@ -369,15 +409,17 @@ module sx_disc_intake
     end
   end
 
-  assign overrun_o = overrun_q;
+  assign lost_valid_o  = lost_valid_q;
+  assign lost_client_o = lost_client_q;
 
   `SX_ASSERT_KNOWN(StateKnown, state_q)
-  `SX_ASSERT_KNOWN(OverrunKnown, overrun_o)
+  `SX_ASSERT_KNOWN(LostKnown, lost_valid_o)
   `SX_ASSERT(RemainderBelowLength, state_q == StMod |-> 6'(rem_q) < interval)
   `SX_ASSERT(PopOnlyHead, fifo_pop |-> fifo_out_valid)
   `SX_ASSERT(SlotCountInRange, slot_count_q <= 2'd2)
   `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
-  `SX_ASSERT(PendingChannelQueued, queue_pop |-> pending_q[done_o.chan])
+  `SX_ASSERT(CurrentHeadPending, queue_pop && !done_stale_o |-> pending_q[done_o.chan])
+  `SX_ASSERT(EnableForgetsPending, |enable_rise |=> (pending_q & $past(enable_rise)) == '0)
   `SX_ASSERT(AddressStillCurrent, state_q == StWrite |-> work_addr_q == work_addr)
   `SX_ASSERT(NoReadOfPendingWrite, write_q && ram_rd_en |-> ram_rd_addr != write_addr_q)
   `SX_ASSERT(EntryFromOwnRead, state_q == StCheck |-> $past(ram_rd_en) && $past(ram_rd_addr)

@@ -31,10 +31,14 @@ package sx_disc_pkg;
     logic [CodeRateW-1:0]        code_rate;
   } coh_entry_t;
 
-  // Finished interval waiting for the update stage
+  // Finished interval waiting for the update stage. The turn counts the
+  // channel's queued intervals, and its low bit is the entry's bank.
+  localparam int unsigned TurnW = 3;
+
   typedef struct packed {
-    chan_t chan;
-    logic  bank;
+    chan_t            chan;
+    logic [TurnW-1:0] turn;
+    logic             lost;
   } finished_t;
 
   // Normalized prompt of the last processed interval

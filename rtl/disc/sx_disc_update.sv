@@ -2,7 +2,8 @@
 // the interval's sums and the channel's previous prompt, push the taps and the
 // cross and dot products through the CORDIC, keep the largest envelope as it
 // comes out, run the code discriminator and hand the result to the loop
-// engine. The previous-prompt store is written when the result is taken.
+// engine. The previous-prompt store is written when the result is taken. An
+// interval that the intake marks stale is taken from the queue and dropped.
 
 `include "sx_assert.svh"
 
@@ -18,6 +19,7 @@ module sx_disc_update
     input  logic      done_valid_i,
     output logic      done_ready_o,
     input  finished_t done_i,
+    input  logic      done_stale_i,
 
     output logic                      rd_valid_o,
     input  logic                      rd_ready_i,
@@ -57,6 +59,7 @@ module sx_disc_update
   coh_entry_t entry_q;
   prev_t prev_q;
   chan_t chan_q;
+  logic lost_q;
   logic [RunW-1:0] run_q;
   logic last_out_q;
 
@@ -83,7 +86,7 @@ module sx_disc_update
   );
 
   assign rd_valid_o   = state_q == StRead;
-  assign rd_addr_o    = {done_i.bank, done_i.chan};
+  assign rd_addr_o    = {done_i.turn[0], done_i.chan};
   assign done_ready_o = state_q == StCapture;
 
   // Capture
@@ -107,6 +110,7 @@ module sx_disc_update
     end
     if (state_q == StRead && rd_ready_i) begin
       chan_q <= done_i.chan;
+      lost_q <= done_i.lost;
     end
   end
 
@@ -299,7 +303,7 @@ module sx_disc_update
         StRead:  if (rd_ready_i) state_q <= StCapture;
         StCapture: begin
           run_q   <= '0;
-          state_q <= StRun;
+          state_q <= done_stale_i ? StIdle : StRun;
         end
         StRun: begin
           if (run_q != '1) begin
@@ -328,6 +332,7 @@ module sx_disc_update
       out_q.invalid    <= entry_q.invalid;
       out_q.saturated  <= entry_q.saturated;
       out_q.first      <= first;
+      out_q.lost       <= lost_q;
       out_q.trk        <= entry_q.trk;
       out_q.carr_freq  <= entry_q.carr_freq;
       out_q.code_rate  <= entry_q.code_rate;

@@ -12,9 +12,6 @@ lint_off -rule UNDRIVEN -file "syn/asap7_macros_bb.v"
 lint_off -rule UNUSEDSIGNAL -file "syn/asap7_macros_bb.v"
 lint_off -rule DECLFILENAME -file "syn/asap7_macros_bb.v"
 
-// No register counts the discriminator's overrun strobe yet.
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/sx_top.sv" -match "*'disc_overrun'*"
-
 // Package constants also serve the testbenches and the C header check, so
 // some have no user in the RTL.
 lint_off -rule UNUSEDPARAM -file "rtl/common/sx_pkg.sv"

@@ -91,6 +91,8 @@ module sx_loop
   logic record_due;
   logic event_q;
   logic record_q;
+  logic lost_seen;
+  logic lost_seen_q;
   sample_index_t index_q;
   logic [3:0] outstanding_q;
   chan_t rel_chan;
@@ -161,9 +163,10 @@ module sx_loop
         cmd_q.carr_freq <= cur_q.carr_freq;
         cmd_q.code_rate <= cur_q.code_rate;
       end
-      event_q  <= loss_event;
-      record_q <= record_due;
-      index_q  <= count_i;
+      event_q     <= loss_event;
+      record_q    <= record_due;
+      lost_seen_q <= lost_seen;
+      index_q     <= count_i;
     end
   end
 
@@ -271,6 +274,10 @@ module sx_loop
     end else begin
       next_state.rec_count = chan_state_q.rec_count + 4'd1;
     end
+
+    // A lost interval waits for the next record, invalid intervals included
+    lost_seen = chan_state_q.lost || cur_q.lost;
+    next_state.lost = lost_seen && !record_due;
   end
 
   // Sequence
@@ -383,6 +390,7 @@ module sx_loop
       rec_o.data[27] = cur_q.freq_valid;
       rec_o.data[28] = cur_q.first;
       rec_o.data[29] = chan_state_q.cn0_valid;
+      rec_o.data[30] = lost_seen_q;
       rec_o.data[63:32] = cur_q.epoch;
       rec_o.data[95:64] = 32'(cur_q.prompt_i);
       rec_o.data[127:96] = 32'(cur_q.prompt_q);

@@ -34,6 +34,7 @@ package sx_loop_pkg;
     logic [Cn0W-1:0]          cn0;
     logic                     cn0_valid;
     logic [3:0]               rec_count;
+    logic                     lost;
   } loop_state_t;
 
   // Results of one interval from the arithmetic unit

@@ -102,7 +102,9 @@ module sx_port
     output logic        [NumClients-1:0]                  tick_batch_done_o,
     output logic                                          tick_rd_en_o,
     output chan_t                                         tick_rd_chan_o,
-    input  tick_entry_t                                   tick_rd_data_i
+    input  tick_entry_t                                   tick_rd_data_i,
+
+    input logic [NumClients-1:0] interval_lost_i
 );
 
   localparam logic [ChanW:0] MaxChanSplit = 8'(NumChannels);
@@ -259,6 +261,7 @@ module sx_port
         .srch_rsp_i      (srch_rsp_i),
         .srch_queued_i   (srch_queued_i[c]),
         .cause_i         (cause[c]),
+        .interval_lost_i (interval_lost_i[c]),
         .irq_o           (irq_o[c]),
         .tick_cfg_o      (tick_cfg_o[c]),
         .count_i         (count_i)
@@ -465,6 +468,7 @@ module sx_port
           srch_rec_i.data[SearchCancelledBit];
       cause[c][IrqLossOfLock] = loss_of_lock && trk_rec_i.client == c[0];
       cause[c][IrqTick] = tick_batch_done_o[c];
+      cause[c][IrqLost] = interval_lost_i[c];
     end
   end
 

@@ -1,6 +1,7 @@
 // Client register file of one port: ring settings, interrupt status and
-// enable, record threshold and the latched upper time word. The level
-// interrupt follows the registers in the same cycle as they change.
+// enable, record threshold, the latched upper time word and the lost-interval
+// count. The level interrupt follows the registers in the same cycle as they
+// change.
 
 `include "sx_assert.svh"
 
@@ -25,6 +26,7 @@ module sx_port_csr
     input logic [SampleCountW-LiteDataW-1:0] count_hi_i,
     input logic [                  IrqW-1:0] cause_i,
     input logic                              admit_refused_i,
+    input logic                              interval_lost_i,
 
     output logic [             RingBaseW-1:0] ring_base_o,
     output logic [             RingSizeW-1:0] ring_size_o,
@@ -34,6 +36,7 @@ module sx_port_csr
     output logic [                  IrqW-1:0] irq_enable_o,
     output logic [            ThresholdW-1:0] threshold_o,
     output logic [SampleCountW-LiteDataW-1:0] time_hi_o,
+    output logic [            LostCountW-1:0] lost_count_o,
     output logic                              irq_o
 );
 
@@ -45,6 +48,7 @@ module sx_port_csr
   logic [IrqW-1:0] irq_enable_q;
   logic [ThresholdW-1:0] threshold_q;
   logic [SampleCountW-LiteDataW-1:0] time_hi_q;
+  logic [LostCountW-1:0] lost_count_q;
   logic irq_q;
 
   // A cause raised in the cycle of a clearing write stays set
@@ -55,6 +59,15 @@ module sx_port_csr
     end
     irq_status_d = irq_status_d | cause_i;
     irq_status_d[IrqAdmit] = irq_status_d[IrqAdmit] | admit_refused_i;
+  end
+
+  // Lost intervals, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_count_q <= '0;
+    end else if (interval_lost_i && lost_count_q != '1) begin
+      lost_count_q <= lost_count_q + 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,10 +119,14 @@ module sx_port_csr
   assign irq_enable_o = irq_enable_q;
   assign threshold_o = threshold_q;
   assign time_hi_o = time_hi_q;
+  assign lost_count_o = lost_count_q;
   assign irq_o = irq_q;
 
   `SX_ASSERT(IrqFollowsStatus, ##1 irq_q == |(irq_status_q & irq_enable_q))
   `SX_ASSERT(CauseNeverLost, |cause_i |=> (irq_status_q & $past(cause_i)) == $past(cause_i))
   `SX_ASSERT(RingSizeInRange, ring_size_q <= RingSizeW'(MaxRingSize))
+  `SX_ASSERT(LostCounted, interval_lost_i && lost_count_q != '1 |=> lost_count_q == $past
+                          (lost_count_q) + 1'b1)
+  `SX_ASSERT(LostCountHeld, !interval_lost_i |=> $stable(lost_count_q))
 
 endmodule

@@ -38,6 +38,7 @@ package sx_port_pkg;
     RegRingWrptr     = 12'h06C,
     RegRingCtrl      = 12'h070,
     RegRingDrops     = 12'h074,
+    RegLostIntervals = 12'h078,
     RegIrqStatus     = 12'h080,
     RegIrqEnable     = 12'h084,
     RegIrqThreshold  = 12'h088,
@@ -200,10 +201,12 @@ package sx_port_pkg;
     IrqSearchDone      = 4'd6,
     IrqSearchCancelled = 4'd7,
     IrqLossOfLock      = 4'd8,
-    IrqTick            = 4'd9
+    IrqTick            = 4'd9,
+    IrqLost            = 4'd10
   } irq_cause_e;
 
-  localparam int unsigned IrqW = 10;
+  localparam int unsigned IrqW = 11;
+  localparam int unsigned LostCountW = 32;
 
   // Partition, weights and memory windows, written by client 0 until the lock.
   // A window holds 64-byte units from base up to, not including, limit.

@@ -71,6 +71,7 @@ module sx_port_regs
     input  logic      [SearchSlots-1:0] srch_queued_i,
 
     input  logic [IrqW-1:0] cause_i,
+    input  logic            interval_lost_i,
     output logic            irq_o,
 
     output tick_cfg_t tick_cfg_o,
@@ -189,6 +190,7 @@ module sx_port_regs
   logic [IrqW-1:0] irq_enable_q;
   logic [ThresholdW-1:0] threshold_q;
   logic [SampleCountW-LiteDataW-1:0] time_hi_q;
+  logic [LostCountW-1:0] lost_count;
   logic [2:0] admit_status_q;
   logic tick_error;
   logic [LiteDataW-1:0] tick_rdata;
@@ -329,6 +331,7 @@ module sx_port_regs
           RegRingWrptr: exec_rdata = wrptr_i;
           RegRingCtrl: exec_rdata = LiteDataW'({halted_i, ring_enable_q});
           RegRingDrops: exec_rdata = drops_i;
+          RegLostIntervals: exec_rdata = lost_count;
           RegIrqStatus: exec_rdata = LiteDataW'(irq_status_q);
           RegIrqEnable: exec_rdata = LiteDataW'(irq_enable_q);
           RegIrqThreshold: exec_rdata = LiteDataW'(threshold_q);
@@ -521,6 +524,7 @@ module sx_port_regs
       .count_hi_i        (count_i[SampleCountW-1:LiteDataW]),
       .cause_i           (cause_i),
       .admit_refused_i   (admit_refused),
+      .interval_lost_i   (interval_lost_i),
       .ring_base_o       (ring_base_q),
       .ring_size_o       (ring_size_q),
       .ring_rdptr_o      (ring_rdptr_q),
@@ -529,6 +533,7 @@ module sx_port_regs
       .irq_enable_o      (irq_enable_q),
       .threshold_o       (threshold_q),
       .time_hi_o         (time_hi_q),
+      .lost_count_o      (lost_count),
       .irq_o             (irq_o)
   );
 

@@ -32,7 +32,8 @@ module tb_disc;
   div_req_t div_req;
   logic div_rsp_valid;
   logic [DivQuotW-1:0] div_rsp_quot;
-  logic overrun;
+  logic lost_valid;
+  logic lost_client;
 
   sx_disc dut (
       .clk_i          (clk),
@@ -48,13 +49,14 @@ module tb_disc;
       .div_req_i      (div_req),
       .div_rsp_valid_o(div_rsp_valid),
       .div_rsp_quot_o (div_rsp_quot),
-      .overrun_o      (overrun)
+      .lost_valid_o   (lost_valid),
+      .lost_client_o  (lost_client)
   );
 
   tb_disc_scoreboard board;
   tb_disc_dump queue[$];
   longint epoch_next[NumChannels];
-  int overruns;
+  int losses;
   int seed;
   string part;
 
@@ -62,7 +64,7 @@ module tb_disc;
   always @(posedge clk) begin
     if (rst_n) begin
       if (out_valid && out_ready) board.received(out);
-      if (overrun) overruns++;
+      if (lost_valid) losses++;
       out_ready <= ($urandom_range(0, 9) != 0);
     end
   end
@@ -307,7 +309,7 @@ module tb_disc;
     out_ready = 1'b1;
     div_req_valid = 1'b0;
     div_req = '0;
-    overruns = 0;
+    losses = 0;
     seed = 101;
     part = "sweep";
     void'($value$plusargs("seed=%d", seed));
@@ -341,7 +343,7 @@ module tb_disc;
     end
     drain();
 
-    board.check(overruns == 0, $sformatf("%0d overrun pulses at visit pace", overruns));
+    board.check(losses == 0, $sformatf("%0d lost intervals at visit pace", losses));
     board.report();
     if (part == "corners") begin
       board.check(board.case_seen[1] >= 3 && board.case_seen[0] >= 1 && board.invalid_seen >= 4,

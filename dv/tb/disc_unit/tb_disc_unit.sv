@@ -45,7 +45,8 @@ module tb_disc_unit;
   div_req_t div_req = '0;
   logic div_rsp_valid;
   logic [DivQuotW-1:0] div_rsp_quot;
-  logic overrun;
+  logic lost_valid;
+  logic lost_client;
 
   sx_disc u_dut (
       .clk_i          (clk),
@@ -61,7 +62,8 @@ module tb_disc_unit;
       .div_req_i      (div_req),
       .div_rsp_valid_o(div_rsp_valid),
       .div_rsp_quot_o (div_rsp_quot),
-      .overrun_o      (overrun)
+      .lost_valid_o   (lost_valid),
+      .lost_client_o  (lost_client)
   );
 
   // A CORDIC of its own for the direct checks
@@ -92,20 +94,28 @@ module tb_disc_unit;
       .out_tag_o  (cordic_out_tag)
   );
 
-  // Results, overruns and divider responses as they happen
+  // Results, lost intervals and divider responses as they happen
+  typedef struct {
+    bit     client;
+    longint cycle;
+  } loss_t;
+
   disc_out_t results[$];
-  int overruns = 0;
+  loss_t losses[$];
+  longint dump_cycles[$];
   logic [DivQuotW-1:0] quotients[$];
   bit random_ready = 1'b0;
+  bit hold_ready = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) results.push_back(out);
-    if (rst_n && overrun) overruns++;
+    if (rst_n && lost_valid) losses.push_back('{client: lost_client, cycle: cycle});
+    if (rst_n && dump_valid) dump_cycles.push_back(cycle);
     if (rst_n && div_rsp_valid) quotients.push_back(div_rsp_quot);
   end
 
   always @(negedge clk) begin
-    out_ready <= random_ready ? 1'($urandom_range(0, 1)) : 1'b1;
+    out_ready <= hold_ready ? 1'b0 : random_ready ? 1'($urandom_range(0, 1)) : 1'b1;
   end
 
   // CORDIC gain after 18 iterations
@@ -602,14 +612,15 @@ module tb_disc_unit;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Overrun: a third dump in three cycles finds the intake FIFO full
+  // Slot overrun: a third dump in three cycles finds both intake slots taken.
+  // It makes its interval invalid and is not a lost interval.
 
-  task automatic test_overrun();
+  task automatic test_slot_overrun();
     int first_result;
-    int first_overruns;
+    int first_losses;
     dump_t burst[3];
-    first_result   = results.size();
-    first_overruns = overruns;
+    first_result = results.size();
+    first_losses = losses.size();
 
     // Channel 12 with K = 3 opens an interval whose middle dump is lost
     send(make_dump(12, 0, 0, 2, 3, 0, 1'b1));
@@ -624,8 +635,9 @@ module tb_disc_unit;
     end
     dump_valid = 1'b0;
     idle(60);
-    check(overruns == first_overruns + 1, $sformatf(
-          "overrun: %0d pulses, expected 1", overruns - first_overruns));
+    check(losses.size() == first_losses, $sformatf(
+          "slot overrun: %0d lost intervals reported, expected none", losses.size() - first_losses
+          ));
     send(make_dump(12, 0, 2, 2, 3, 0, 1'b1));
     wait_results(first_result + 3);
     idle(300);
@@ -635,6 +647,167 @@ module tb_disc_unit;
             "overrun: the first two dumps of the burst are kept");
       check(results[first_result+2].chan == 12 && results[first_result+2].invalid,
             "overrun: the interval that lost a dump is invalid");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lost intervals: with the result port held, each channel keeps one finished
+  // interval in the update stage or the queue and one more in its second
+  // entry, so every later interval is lost. A loss is reported 15 cycles after
+  // the interval's last dump reaches the idle intake, with the owner, and the
+  // channel's next queued interval carries the flag.
+
+  localparam int LostDelay = 15;
+
+  task automatic expect_losses(int first_loss, bit clients[$], longint cycles[$], string label);
+    check(losses.size() - first_loss == clients.size(), $sformatf(
+          "%s: %0d lost intervals reported, expected %0d",
+          label,
+          losses.size() - first_loss,
+          clients.size()
+          ));
+    for (int index = 0; index < clients.size() && first_loss + index < losses.size(); index++) begin
+      loss_t loss;
+      loss = losses[first_loss+index];
+      check(loss.client == clients[index], $sformatf(
+            "%s: loss %0d reported for client %0d, expected %0d",
+            label,
+            index,
+            loss.client,
+            clients[index]
+            ));
+      check(loss.cycle == cycles[index] + LostDelay, $sformatf(
+            "%s: loss %0d reported %0d cycles after its dump, expected %0d",
+            label,
+            index,
+            loss.cycle - cycles[index],
+            LostDelay
+            ));
+    end
+  endtask
+
+  task automatic test_lost_intervals();
+    int first_result;
+    int first_loss;
+    bit clients[$];
+    longint cycles[$];
+    first_result = results.size();
+    first_loss   = losses.size();
+
+    @(negedge clk);
+    hold_ready = 1'b1;
+
+    // Channel 20 of client 0 with K = 1: epoch 0 waits in the update stage,
+    // epoch 1 in the queue, and epochs 2 to 4 are lost
+    for (longint epoch = 0; epoch < 5; epoch++) begin
+      send(make_dump(20, 0, epoch, 2, 1, 0, 1'b1));
+      if (epoch >= 2) begin
+        clients.push_back(1'b0);
+        cycles.push_back(dump_cycles[$]);
+      end
+    end
+
+    // Channel 21 of client 1 with K = 2: epochs 0 and 1 wait in the queue, and
+    // the intervals ending at epochs 3 and 5 are lost
+    for (longint epoch = 0; epoch < 6; epoch++) begin
+      send(make_dump(21, 0, epoch, 2, 2, 0, 1'b1));
+      if (epoch == 3 || epoch == 5) begin
+        clients.push_back(1'b1);
+        cycles.push_back(dump_cycles[$]);
+      end
+    end
+    idle(40);
+    expect_losses(first_loss, clients, cycles, "lost intervals");
+    check(results.size() == first_result, "lost intervals: a result passed the held port");
+
+    @(negedge clk);
+    hold_ready = 1'b0;
+    wait_results(first_result + 3);
+    idle(300);
+    check(results.size() == first_result + 3, "lost intervals: three waiting results expected");
+    if (results.size() >= first_result + 3) begin
+      check(
+          results[first_result].chan == 20 && results[first_result].epoch == 0 &&
+                results[first_result+1].chan == 20 && results[first_result+1].epoch == 1 &&
+                results[first_result+2].chan == 21 && results[first_result+2].epoch == 0,
+          "lost intervals: the kept intervals come out in queue order");
+      for (int index = 0; index < 3; index++) begin
+        check(!results[first_result+index].lost, $sformatf(
+              "lost intervals: result %0d was queued before the loss but has the flag", index));
+      end
+    end
+
+    // The next queued interval of each channel carries the flag, the one after
+    // it does not
+    first_result = results.size();
+    for (longint epoch = 5; epoch < 7; epoch++) send(make_dump(20, 0, epoch, 2, 1, 0, 1'b1));
+    for (longint epoch = 6; epoch < 10; epoch++) send(make_dump(21, 0, epoch, 2, 2, 0, 1'b1));
+    wait_results(first_result + 4);
+    idle(300);
+    check(results.size() == first_result + 4, "lost flag: four results expected");
+    if (results.size() >= first_result + 4) begin
+      check(
+          results[first_result].chan == 20 && results[first_result].epoch == 5 &&
+                results[first_result].lost,
+          "lost flag: channel 20's next interval carries it");
+      check(results[first_result+1].chan == 20 && !results[first_result+1].lost,
+            "lost flag: channel 20's second interval after the loss is clear");
+      check(
+          results[first_result+2].chan == 21 && results[first_result+2].epoch == 6 &&
+                results[first_result+2].lost,
+          "lost flag: channel 21's next interval carries it");
+      check(results[first_result+3].chan == 21 && !results[first_result+3].lost,
+            "lost flag: channel 21's second interval after the loss is clear");
+    end
+    check(losses.size() == first_loss + clients.size(), "lost flag: a loss with the port free");
+    $display("lost intervals: %0d losses checked", losses.size() - first_loss);
+  endtask
+
+  // A disable and re-enable while the channel has an interval waiting in the
+  // queue and its lost flag set. The enable clears both, so the new
+  // generation's interval is neither lost nor flagged, and the old interval
+  // gives no result.
+
+  task automatic test_reenable_pending();
+    int first_result;
+    int first_loss;
+    bit clients[$];
+    longint cycles[$];
+    first_result = results.size();
+    first_loss   = losses.size();
+
+    @(negedge clk);
+    hold_ready = 1'b1;
+    send(make_dump(31, 0, 0, 2, 1, 0, 1'b1));
+    send(make_dump(30, 0, 0, 2, 1, 0, 1'b1));
+    send(make_dump(30, 0, 1, 2, 1, 0, 1'b1));
+    clients.push_back(1'b0);
+    cycles.push_back(dump_cycles[$]);
+    idle(40);
+    expect_losses(first_loss, clients, cycles, "re-enable, before");
+
+    @(negedge clk);
+    enabled[30] = 1'b0;
+    repeat (4) @(negedge clk);
+    enabled[30] = 1'b1;
+    send(make_dump(30, 1, 2, 2, 1, 0, 1'b1));
+    idle(40);
+    expect_losses(first_loss, clients, cycles, "re-enable, after");
+
+    @(negedge clk);
+    hold_ready = 1'b0;
+    wait_results(first_result + 2);
+    idle(400);
+    check(results.size() == first_result + 2, $sformatf(
+          "re-enable: %0d results, expected 2", results.size() - first_result));
+    if (results.size() >= first_result + 2) begin
+      check(results[first_result].chan == 31, "re-enable: the held result comes first");
+      check(
+          results[first_result+1].chan == 30 && results[first_result+1].gen == 1 &&
+                results[first_result+1].epoch == 2,
+          "re-enable: the old interval is discarded");
+      check(!results[first_result+1].lost && results[first_result+1].first,
+            "re-enable: the new generation's first result has no lost flag");
     end
   endtask
 
@@ -684,9 +857,9 @@ module tb_disc_unit;
     expect_t expected[$];
     int first_result;
     int checked;
-    int first_overruns;
-    first_result   = results.size();
-    first_overruns = overruns;
+    int first_losses;
+    first_result = results.size();
+    first_losses = losses.size();
     foreach (lanes[c]) begin
       lanes[c] = '{default: 0};
       lanes[c].enabled = 1'b1;
@@ -791,7 +964,7 @@ module tb_disc_unit;
       send(d, $urandom_range(80, 120));
     end
     idle(500);
-    check(overruns == first_overruns, "random intake: unexpected overrun");
+    check(losses.size() == first_losses, "random intake: unexpected lost interval");
     check(results.size() == first_result + expected.size(), $sformatf(
           "random intake: %0d results, expected %0d", results.size() - first_result, expected.size()
           ));
@@ -863,12 +1036,12 @@ module tb_disc_unit;
   task automatic test_burst();
     sums_t sums[BurstChannels][2];
     int first_result;
-    int first_overruns;
+    int first_losses;
     int first_time;
     longint span;
     first_result = results.size();
-    first_overruns = overruns;
-    first_time = result_time.size();
+    first_losses = losses.size();
+    first_time   = result_time.size();
     for (int round = 0; round < BurstRounds; round++) begin
       for (int index = 0; index < BurstChannels; index++) begin
         dump_t d;
@@ -892,7 +1065,7 @@ module tb_disc_unit;
     end
     wait_results(first_result + 2 * BurstChannels);
     idle(200);
-    check(overruns == first_overruns, "burst: overrun at the engine's pace");
+    check(losses.size() == first_losses, "burst: lost interval at the engine's pace");
     check(results.size() == first_result + 2 * BurstChannels, "burst: result count");
     for (
         int index = 0; index < 2 * BurstChannels && first_result + index < results.size(); index++
@@ -949,7 +1122,7 @@ module tb_disc_unit;
     dump = d;
     repeat (3) begin
       @(posedge clk);
-      check(!out_valid && !div_req_ready && !div_rsp_valid && !overrun,
+      check(!out_valid && !div_req_ready && !div_rsp_valid && !lost_valid,
             "reset: outputs quiet in reset");
     end
     @(negedge clk);
@@ -1068,7 +1241,9 @@ module tb_disc_unit;
         test_intervals();
         test_data_channel();
         test_restarts();
-        test_overrun();
+        test_slot_overrun();
+        test_lost_intervals();
+        test_reenable_pending();
       end
     join
     $display("divider: %0d requests checked", div_checked);

@@ -249,7 +249,10 @@ module tb_loop;
     check(d[18:12] == relative(in) && d[22:19] == in.gen, "tracking channel or generation");
     check(d[26:23] == in.code_case && d[27] == in.freq_valid && d[28] == in.first,
           "tracking case, frequency valid or first");
-    check(d[29] == e.cn0_valid && d[31:30] == '0, "tracking C/N0 valid");
+    check(d[29] == e.cn0_valid, "tracking C/N0 valid");
+    check(d[30] == e.lost, $sformatf(
+          "channel %0d lost-interval flag %0d, model %0d", in.chan, d[30], e.lost));
+    check(d[31] == 1'b0, "tracking bit 31");
     check(d[63:32] == in.epoch, "tracking epoch");
     check($signed(d[95:64]) == 32'(in.prompt_i) && $signed(d[127:96]) == 32'(in.prompt_q),
           "tracking prompt");
@@ -445,6 +448,7 @@ module tb_loop;
       d.freq_valid = k != 0;
       d.freq_err = 16'(clamp16(wrap(theta - theta_prev) * 65536.0));
       d.code_err = 16'(clamp16(code_err * 4096.0));
+      d.lost = k % 7 == 3;
       theta_prev = theta;
       send(d);
       drain(4000);
@@ -584,6 +588,7 @@ module tb_loop;
       d.freq_err = 16'($urandom_range(8000)) - 16'd4000;
       d.code_err = 16'($urandom_range(2000)) - 16'd1000;
       d.saturated = $urandom_range(7) == 0;
+      d.lost = $urandom_range(5) == 0;
       send(d);
     end
     drain(count * MaxCyclesPerInterval);

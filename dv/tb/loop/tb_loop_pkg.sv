@@ -19,6 +19,7 @@ package tb_loop_pkg;
     int unsigned out_of_lock;
     bit          loss_event;
     bit          record;
+    bit          lost;
     bit          cn0_valid;
     real         cn0_db;
     bit          cn0_fresh;
@@ -40,6 +41,7 @@ package tb_loop_pkg;
     real         cn0_db;
     bit          cn0_valid;
     int unsigned rec_count;
+    bit          lost;
   endclass
 
   class loop_model;
@@ -115,6 +117,7 @@ package tb_loop_pkg;
         m.cn0_db = 0.0;
         m.cn0_valid = 1'b0;
         m.rec_count = 0;
+        m.lost = 1'b0;
       end
       if (seed || !in.trk.loop.closed) begin
         m.vel = word_to_hz(in.carr_freq);
@@ -195,13 +198,15 @@ package tb_loop_pkg;
       e.cn0_valid = m.cn0_valid;
       e.cn0_db = m.cn0_db;
 
-      // Record pacing
+      // Record pacing; a lost interval waits for the next record
       if (m.rec_count >= in.trk.loop.rec_every_m1) begin
         m.rec_count = 0;
         e.record = in.trk.loop.trk_rec;
       end else begin
         m.rec_count++;
       end
+      e.lost = m.lost || in.lost;
+      m.lost = e.lost && !e.record;
       return e;
     endfunction
   endclass

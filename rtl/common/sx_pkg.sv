@@ -383,6 +383,8 @@ package sx_pkg;
     RecEvent    = 4'd5
   } rec_type_e;
 
+  localparam int unsigned TrkLostBit = 30;
+
   typedef struct packed {
     logic [RecordW-1:0] data;
     logic               client;

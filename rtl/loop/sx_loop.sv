@@ -390,7 +390,7 @@ module sx_loop
       rec_o.data[27] = cur_q.freq_valid;
       rec_o.data[28] = cur_q.first;
       rec_o.data[29] = chan_state_q.cn0_valid;
-      rec_o.data[30] = lost_seen_q;
+      rec_o.data[TrkLostBit] = lost_seen_q;
       rec_o.data[63:32] = cur_q.epoch;
       rec_o.data[95:64] = 32'(cur_q.prompt_i);
       rec_o.data[127:96] = 32'(cur_q.prompt_q);

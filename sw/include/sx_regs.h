@@ -41,6 +41,7 @@
 #define SX_RING_WRPTR 0x06Cu
 #define SX_RING_CTRL 0x070u
 #define SX_RING_DROPS 0x074u
+#define SX_LOST_INTERVALS 0x078u
 #define SX_IRQ_STATUS 0x080u
 #define SX_IRQ_ENABLE 0x084u
 #define SX_IRQ_THRESHOLD 0x088u
@@ -124,7 +125,8 @@
 #define SX_IRQ_SEARCH_CANCELLED (1u << 7)
 #define SX_IRQ_LOSS_OF_LOCK (1u << 8)
 #define SX_IRQ_TICK (1u << 9)
-#define SX_IRQ_ALL 0x3FFu
+#define SX_IRQ_LOST (1u << 10)
+#define SX_IRQ_ALL 0x7FFu
 
 /* Search job registers */
 #define SX_JOB_CODE_BASE_MASK 0x7FFFu
@@ -285,6 +287,9 @@ typedef struct {
 #define SX_TICK_CARR_PHASE_LSB 256u
 #define SX_TICK_CARR_FREQ_LSB 288u
 #define SX_TICK_CARR_FREQ_BITS 48u
+
+/* Tracking record: an interval was lost since the channel's previous record */
+#define SX_TRK_LOST (1u << 30)
 
 /* Search result flags in beat 0 */
 #define SX_SRCH_DETECTED (1u << 5)

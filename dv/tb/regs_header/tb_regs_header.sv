@@ -98,6 +98,7 @@ module tb_regs_header;
     want["SX_RING_WRPTR"] = 64'(RegRingWrptr);
     want["SX_RING_CTRL"] = 64'(RegRingCtrl);
     want["SX_RING_DROPS"] = 64'(RegRingDrops);
+    want["SX_LOST_INTERVALS"] = 64'(RegLostIntervals);
     want["SX_IRQ_STATUS"] = 64'(RegIrqStatus);
     want["SX_IRQ_ENABLE"] = 64'(RegIrqEnable);
     want["SX_IRQ_THRESHOLD"] = 64'(RegIrqThreshold);
@@ -179,6 +180,7 @@ module tb_regs_header;
     want["SX_IRQ_SEARCH_CANCELLED"] = bit_at(IrqSearchCancelled);
     want["SX_IRQ_LOSS_OF_LOCK"] = bit_at(IrqLossOfLock);
     want["SX_IRQ_TICK"] = bit_at(IrqTick);
+    want["SX_IRQ_LOST"] = bit_at(IrqLost);
     want["SX_IRQ_ALL"] = field(IrqW, 0);
 
     // Search job registers
@@ -329,6 +331,7 @@ module tb_regs_header;
     want["SX_TICK_CARR_PHASE_LSB"] = TickCarrPhaseLsb;
     want["SX_TICK_CARR_FREQ_LSB"] = TickCarrFreqLsb;
     want["SX_TICK_CARR_FREQ_BITS"] = CarrFreqW;
+    want["SX_TRK_LOST"] = bit_at(TrkLostBit);
     want["SX_SRCH_DETECTED"] = bit_at(SearchDetectedBit);
     want["SX_SRCH_CANCELLED"] = bit_at(SearchCancelledBit);
     want["SX_SRCH_INVALID"] = bit_at(SearchInvalidBit);

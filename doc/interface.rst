@@ -824,7 +824,7 @@ tick_batch_done_o   out  2                               the batch has been writ
 tick_rd_en_o        out  1                               read of the tick latch store
 tick_rd_chan_o      out  ``chan_t``                      channel read, absolute
 tick_rd_data_i      in   ``tick_entry_t``                the channel's entry, one cycle after the read
-lost_i              in   2                               one cycle per interval lost on a channel of client ``c`` (bit ``c``)
+interval_lost_i     in   2                               one cycle per interval lost on a channel of client ``c`` (bit ``c``)
 ==================  ===  ==============================  ==========================================================
 
 The port sends the next search request only after the answer to the last one.

@@ -36,12 +36,15 @@ bench             scope
 ``loop``          ``sx_loop`` around a simulated carrier and code; the bench plays
                   the discriminator, the divider, the command lane and the port,
                   and checks every command and record against a double-precision
-                  loop model
+                  loop model, the lost-interval flag included
 ``port``          ``sx_port``; register map, SLVERR cases, record formats, rings,
                   search lane, engine record inputs and the AXI4 manager under
                   backpressure and slow responses; tick registers, and tick
                   batches of both clients from a model of the tick latch store
-                  at peak dump load, with every tick record checked
+                  at peak dump load, with every tick record checked;
+                  LOST_INTERVALS and cause 10 of each client from the
+                  discriminator's strobes, with the count preset near its limit
+                  for the saturation
 ``regs_header``   every constant of ``sw/include/sx_regs.h`` against the RTL
                   packages, through DPI-C
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
@@ -63,9 +66,11 @@ bench             scope
                   method, and the interval rules
 ``disc_unit``     ``sx_disc`` with its own CORDIC and divider; CORDIC and divider
                   against real and wide integer arithmetic, interval sums and
-                  alignment, restarts, overrun, an aligned burst of 95 channels,
-                  a reset in mid-traffic and a code sweep against the method in
-                  real arithmetic
+                  alignment, restarts, the intake slot overrun, lost intervals
+                  (owner, timing and the flag on the next result) and a
+                  re-enable with an interval waiting, an aligned burst of 95
+                  channels, a reset in mid-traffic and a code sweep against the
+                  method in real arithmetic
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,
 ``ram``

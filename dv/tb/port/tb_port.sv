@@ -93,6 +93,7 @@ module tb_port;
   logic [0:0] m_bid = '0;
   logic [1:0] m_bresp = '0;
   logic [1:0] irq;
+  logic [1:0] interval_lost = '0;
 
   part_t part;
   logic cmd_valid;
@@ -142,82 +143,82 @@ module tb_port;
   tick_entry_t tick_rd_data = '0;
 
   sx_port dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .s_awvalid_i     (s_awvalid),
-      .s_awready_o     (s_awready),
-      .s_awaddr_i      (s_awaddr),
-      .s_awprot_i      (s_awprot),
-      .s_wvalid_i      (s_wvalid),
-      .s_wready_o      (s_wready),
-      .s_wdata_i       (s_wdata),
-      .s_wstrb_i       (s_wstrb),
-      .s_bvalid_o      (s_bvalid),
-      .s_bready_i      (s_bready),
-      .s_bresp_o       (s_bresp),
-      .s_arvalid_i     (s_arvalid),
-      .s_arready_o     (s_arready),
-      .s_araddr_i      (s_araddr),
-      .s_arprot_i      (s_arprot),
-      .s_rvalid_o      (s_rvalid),
-      .s_rready_i      (s_rready),
-      .s_rdata_o       (s_rdata),
-      .s_rresp_o       (s_rresp),
-      .m_awvalid_o     (m_awvalid),
-      .m_awready_i     (m_awready),
-      .m_awid_o        (m_awid),
-      .m_awaddr_o      (m_awaddr),
-      .m_awlen_o       (m_awlen),
-      .m_awsize_o      (m_awsize),
-      .m_awburst_o     (m_awburst),
-      .m_awlock_o      (m_awlock),
-      .m_awcache_o     (m_awcache),
-      .m_awprot_o      (m_awprot),
-      .m_awqos_o       (m_awqos),
-      .m_wvalid_o      (m_wvalid),
-      .m_wready_i      (m_wready),
-      .m_wdata_o       (m_wdata),
-      .m_wstrb_o       (m_wstrb),
-      .m_wlast_o       (m_wlast),
-      .m_bvalid_i      (m_bvalid),
-      .m_bready_o      (m_bready),
-      .m_bid_i         (m_bid),
-      .m_bresp_i       (m_bresp),
-      .irq_o           (irq),
-      .part_o          (part),
-      .cmd_valid_o     (cmd_valid),
-      .cmd_ready_i     (cmd_ready),
-      .cmd_o           (cmd),
-      .rsp_valid_i     (rsp_valid),
-      .rsp_i           (rsp),
-      .enabled_i       (enabled),
-      .draining_i      (draining),
-      .cost_i          (cost),
-      .code_req_valid_o(code_req_valid),
-      .code_req_ready_i(code_req_ready),
-      .code_req_we_o   (code_req_we),
-      .code_req_addr_o (code_req_addr),
-      .code_req_wdata_o(code_req_wdata),
-      .code_rsp_valid_i(code_rsp_valid),
-      .code_rsp_rdata_i(code_rsp_rdata),
-      .dump_valid_i    (dump_valid),
-      .dump_i          (dump),
-      .evt_valid_i     (evt_valid),
-      .evt_i           (evt),
-      .count_i         (count),
-      .trk_rec_valid_i (trk_rec_valid),
-      .trk_rec_ready_o (trk_rec_ready),
-      .trk_rec_i       (trk_rec),
-      .srch_rec_valid_i(srch_rec_valid),
-      .srch_rec_ready_o(srch_rec_ready),
-      .srch_rec_i      (srch_rec),
-      .srch_req_valid_o(srch_req_valid),
-      .srch_req_ready_i(srch_req_ready),
-      .srch_req_o      (srch_req),
-      .srch_rsp_valid_i(srch_rsp_valid),
-      .srch_rsp_i      (srch_rsp),
-      .srch_queued_i   (srch_queued),
-      .search_weight_o (search_weight),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .s_awvalid_i       (s_awvalid),
+      .s_awready_o       (s_awready),
+      .s_awaddr_i        (s_awaddr),
+      .s_awprot_i        (s_awprot),
+      .s_wvalid_i        (s_wvalid),
+      .s_wready_o        (s_wready),
+      .s_wdata_i         (s_wdata),
+      .s_wstrb_i         (s_wstrb),
+      .s_bvalid_o        (s_bvalid),
+      .s_bready_i        (s_bready),
+      .s_bresp_o         (s_bresp),
+      .s_arvalid_i       (s_arvalid),
+      .s_arready_o       (s_arready),
+      .s_araddr_i        (s_araddr),
+      .s_arprot_i        (s_arprot),
+      .s_rvalid_o        (s_rvalid),
+      .s_rready_i        (s_rready),
+      .s_rdata_o         (s_rdata),
+      .s_rresp_o         (s_rresp),
+      .m_awvalid_o       (m_awvalid),
+      .m_awready_i       (m_awready),
+      .m_awid_o          (m_awid),
+      .m_awaddr_o        (m_awaddr),
+      .m_awlen_o         (m_awlen),
+      .m_awsize_o        (m_awsize),
+      .m_awburst_o       (m_awburst),
+      .m_awlock_o        (m_awlock),
+      .m_awcache_o       (m_awcache),
+      .m_awprot_o        (m_awprot),
+      .m_awqos_o         (m_awqos),
+      .m_wvalid_o        (m_wvalid),
+      .m_wready_i        (m_wready),
+      .m_wdata_o         (m_wdata),
+      .m_wstrb_o         (m_wstrb),
+      .m_wlast_o         (m_wlast),
+      .m_bvalid_i        (m_bvalid),
+      .m_bready_o        (m_bready),
+      .m_bid_i           (m_bid),
+      .m_bresp_i         (m_bresp),
+      .irq_o             (irq),
+      .part_o            (part),
+      .cmd_valid_o       (cmd_valid),
+      .cmd_ready_i       (cmd_ready),
+      .cmd_o             (cmd),
+      .rsp_valid_i       (rsp_valid),
+      .rsp_i             (rsp),
+      .enabled_i         (enabled),
+      .draining_i        (draining),
+      .cost_i            (cost),
+      .code_req_valid_o  (code_req_valid),
+      .code_req_ready_i  (code_req_ready),
+      .code_req_we_o     (code_req_we),
+      .code_req_addr_o   (code_req_addr),
+      .code_req_wdata_o  (code_req_wdata),
+      .code_rsp_valid_i  (code_rsp_valid),
+      .code_rsp_rdata_i  (code_rsp_rdata),
+      .dump_valid_i      (dump_valid),
+      .dump_i            (dump),
+      .evt_valid_i       (evt_valid),
+      .evt_i             (evt),
+      .count_i           (count),
+      .trk_rec_valid_i   (trk_rec_valid),
+      .trk_rec_ready_o   (trk_rec_ready),
+      .trk_rec_i         (trk_rec),
+      .srch_rec_valid_i  (srch_rec_valid),
+      .srch_rec_ready_o  (srch_rec_ready),
+      .srch_rec_i        (srch_rec),
+      .srch_req_valid_o  (srch_req_valid),
+      .srch_req_ready_i  (srch_req_ready),
+      .srch_req_o        (srch_req),
+      .srch_rsp_valid_i  (srch_rsp_valid),
+      .srch_rsp_i        (srch_rsp),
+      .srch_queued_i     (srch_queued),
+      .search_weight_o   (search_weight),
       .tick_cfg_o        (tick_cfg),
       .tick_batch_valid_i(tick_batch_valid),
       .tick_batch_i      (tick_batch),
@@ -225,7 +226,8 @@ module tb_port;
       .tick_batch_done_o (tick_batch_done),
       .tick_rd_en_o      (tick_rd_en),
       .tick_rd_chan_o    (tick_rd_chan),
-      .tick_rd_data_i    (tick_rd_data)
+      .tick_rd_data_i    (tick_rd_data),
+      .interval_lost_i   (interval_lost)
   );
 
   // Time base
@@ -957,6 +959,7 @@ module tb_port;
     check_reg(c, OffRingWrptr, 0, "RING_WRPTR reset");
     check_reg(c, OffRingCtrl, 0, "RING_CTRL reset");
     check_reg(c, OffRingDrops, 0, "RING_DROPS reset");
+    check_reg(c, OffLostIntervals, 0, "LOST_INTERVALS reset");
     check_reg(c, OffIrqStatus, 0, "IRQ_STATUS reset");
     check_reg(c, OffIrqEnable, 0, "IRQ_ENABLE reset");
     check_reg(c, OffIrqThreshold, 1, "IRQ_THRESHOLD reset");
@@ -1006,6 +1009,7 @@ module tb_port;
         OffEnabled0 + 12,
         OffRingWrptr,
         OffRingDrops,
+        OffLostIntervals,
         OffTimeHi,
         OffBlock
     };
@@ -1015,7 +1019,6 @@ module tb_port;
         20'h028,
         20'h03C,
         20'h07C,
-        20'h078,
         20'h08C,
         20'h09C,
         20'h0B8,
@@ -1067,7 +1070,7 @@ module tb_port;
     check_reg(c, OffRingCtrl, 0, "RING_CTRL halted clear and enable off");
     value = $urandom;
     write_reg(c, OffIrqEnable, value, Okay, "IRQ_ENABLE");
-    check_reg(c, OffIrqEnable, value & 32'h3FF, "IRQ_ENABLE");
+    check_reg(c, OffIrqEnable, value & 32'h7FF, "IRQ_ENABLE");
     value = $urandom;
     write_reg(c, OffIrqThreshold, value, Okay, "IRQ_THRESHOLD");
     check_reg(c, OffIrqThreshold, value & 32'hFFFF, "IRQ_THRESHOLD");
@@ -1461,7 +1464,7 @@ module tb_port;
 
   task automatic command_phase(int unsigned per_client);
     for (int c = 0; c < 2; c++) begin
-      write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
+      write_reg(c, OffIrqStatus, 32'h7FF, Okay, "IRQ_STATUS clear");
       admit_refused[c] = 1'b0;
     end
     fork
@@ -1599,7 +1602,7 @@ module tb_port;
   task automatic threshold_phase(int c);
     logic [31:0] status;
     logic [31:0] wrptr;
-    write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
+    write_reg(c, OffIrqStatus, 32'h7FF, Okay, "IRQ_STATUS clear");
     clear_engine_causes(c);
     write_reg(c, OffIrqThreshold, 4, Okay, "IRQ_THRESHOLD");
     write_reg(c, OffIrqEnable, 32'h1, Okay, "IRQ_ENABLE record");
@@ -1663,7 +1666,7 @@ module tb_port;
       skipped[c] += expected_record[c].size();
       gap_owed[c] = expected_record[c].size() != 0;
       expected_record[c].delete();
-      write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
+      write_reg(c, OffIrqStatus, 32'h7FF, Okay, "IRQ_STATUS clear");
       clear_engine_causes(c);
       read_reg(c, OffRingDrops, drops_base[c]);
     end
@@ -1767,7 +1770,7 @@ module tb_port;
       write_reg(c, OffRingCtrl, 32'h1, Okay, "ring enable");
     end
     for (int c = 0; c < 2; c++) begin
-      write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
+      write_reg(c, OffIrqStatus, 32'h7FF, Okay, "IRQ_STATUS clear");
       clear_engine_causes(c);
       read_reg(c, OffRingDrops, drops_base[c]);
       halts_seen[c] = 0;
@@ -1934,6 +1937,7 @@ module tb_port;
   endtask
 
   `include "tb_port_tick.svh"
+  `include "tb_port_lost.svh"
 
   // Test
 
@@ -2006,6 +2010,7 @@ module tb_port;
         tick_register_phase(1);
       join
       tick_traffic_phase();
+      lost_interval_phase();
       if (round == 0) begin
         reset_in_traffic();
       end
@@ -2062,6 +2067,11 @@ module tb_port;
           "tick record",
           "tick no drop at peak load",
           "tick cause",
+          "LOST_INTERVALS reset",
+          "lost interval count",
+          "lost interval cause",
+          "lost interval isolation",
+          "lost interval saturation",
           "tracking record beside ticks waited"
       };
       foreach (required[k]) begin

@@ -24,6 +24,7 @@ localparam logic [19:0] OffRingRdptr = 20'h068;
 localparam logic [19:0] OffRingWrptr = 20'h06C;
 localparam logic [19:0] OffRingCtrl = 20'h070;
 localparam logic [19:0] OffRingDrops = 20'h074;
+localparam logic [19:0] OffLostIntervals = 20'h078;
 localparam logic [19:0] OffIrqStatus = 20'h080;
 localparam logic [19:0] OffIrqEnable = 20'h084;
 localparam logic [19:0] OffIrqThreshold = 20'h088;
@@ -49,6 +50,7 @@ localparam int unsigned CauseDrop = 2;
 localparam int unsigned CauseGap = 3;
 localparam int unsigned CauseRestart = 4;
 localparam int unsigned CauseAdmit = 5;
+localparam int unsigned CauseLost = 10;
 
 typedef enum int {
   OutError,

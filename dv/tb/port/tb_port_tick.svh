@@ -315,7 +315,7 @@ task automatic tick_traffic_phase();
     end
     setup_ring(c, 10);
     write_reg(c, OffRingCtrl, 32'h1, Okay, "ring enable");
-    write_reg(c, OffIrqStatus, 32'h3FF, Okay, "IRQ_STATUS clear");
+    write_reg(c, OffIrqStatus, 32'h7FF, Okay, "IRQ_STATUS clear");
     clear_engine_causes(c);
     read_reg(c, OffRingDrops, drops_before[c]);
     drops_base[c] = drops_before[c];

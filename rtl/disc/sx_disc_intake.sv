@@ -418,7 +418,7 @@ module sx_disc_intake
   `SX_ASSERT(PopOnlyHead, fifo_pop |-> fifo_out_valid)
   `SX_ASSERT(SlotCountInRange, slot_count_q <= 2'd2)
   `SX_ASSERT(QueueNeverFull, push |-> queue_count < 8'(NumChannels))
-  `SX_ASSERT(CurrentHeadPending, queue_pop && !done_stale_o |-> pending_q[done_o.chan])
+  `SX_ASSERT(LostOnlyWithEntriesFull, refused |-> pending_q[chan])
   `SX_ASSERT(EnableForgetsPending, |enable_rise |=> (pending_q & $past(enable_rise)) == '0)
   `SX_ASSERT(AddressStillCurrent, state_q == StWrite |-> work_addr_q == work_addr)
   `SX_ASSERT(NoReadOfPendingWrite, write_q && ram_rd_en |-> ram_rd_addr != write_addr_q)

@@ -80,6 +80,13 @@ result. A falling ``enabled_i`` bit closes the channel's open interval and
 forgets its previous prompt, so the next result after an enable has ``first``
 set.
 
+An interval is invalid when any of its dumps has ``invalid`` set, when
+``taps_n`` differs between its dumps, or when one of its dumps was lost.
+``saturated`` is the OR of the dumps' flags. The sums are 29 bits wide, which
+holds 20 dumps of 24 bits without overflow. ``trk``, ``carr_freq``,
+``code_rate`` and ``client`` in the result come from the interval's last dump,
+``taps_n`` from its first, and ``epoch`` is the epoch count of its first dump.
+
 Lost intervals
 ~~~~~~~~~~~~~~
 
@@ -103,8 +110,10 @@ generation, and a finished interval of the channel that still waits in the
 queue no longer holds the second entry. The update stage discards such an
 interval without a result when it reaches it, so both entries are free for
 the new generation and its first intervals are never lost for the old one.
-Each queued interval also carries its generation, and the update stage
-discards one whose entry holds another generation by the time it is read.
+The queue tells a channel's intervals apart by a three-bit count of the
+intervals it has queued, whose low bit is the entry, so this holds while
+fewer than eight intervals of one channel wait in the queue at once. That
+takes seven enables of the channel while its oldest interval still waits.
 
 Two other drops are not lost intervals. A dump of a disabled channel, or one
 that starts no interval, is dropped by the rules above. A dump that finds
@@ -114,13 +123,6 @@ which the engine's pace rules out: at most one dump arrives per 36-cycle
 visit and the intake takes 14 cycles per dump. It is reported only through
 the invalid flag of the interval. If the dropped dump would have opened or
 closed its interval, that interval never finishes and leaves no trace.
-
-An interval is invalid when any of its dumps has ``invalid`` set, when
-``taps_n`` differs between its dumps, or when one of its dumps was lost.
-``saturated`` is the OR of the dumps' flags. The sums are 29 bits wide, which
-holds 20 dumps of 24 bits without overflow. ``trk``, ``carr_freq``,
-``code_rate`` and ``client`` in the result come from the interval's last dump,
-``taps_n`` from its first, and ``epoch`` is the epoch count of its first dump.
 
 Update stage
 ------------

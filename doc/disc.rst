@@ -81,9 +81,10 @@ forgets its previous prompt, so the next result after an enable has ``first``
 set.
 
 An interval is invalid when any of its dumps has ``invalid`` set, when
-``taps_n`` differs between its dumps, or when one of its dumps was lost.
-``saturated`` is the OR of the dumps' flags. The sums are 29 bits wide, which
-holds 20 dumps of 24 bits without overflow. ``trk``, ``carr_freq``,
+``taps_n`` differs between its dumps, or when one of its dumps was dropped
+because both intake slots were taken. ``saturated`` is the OR of the dumps'
+flags. The sums are 29 bits wide, which holds 20 dumps of 24 bits without
+overflow. ``trk``, ``carr_freq``,
 ``code_rate`` and ``client`` in the result come from the interval's last dump,
 ``taps_n`` from its first, and ``epoch`` is the epoch count of its first dump.
 

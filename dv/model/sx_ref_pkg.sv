@@ -929,10 +929,21 @@ package sx_ref_pkg;
   endclass
 
   // Admission rules of the scheduler
+  typedef enum int {
+    BalanceIdle,
+    BalanceWait,
+    BalanceShort
+  } balance_e;
+
+  // One rebalancing move. The switch block is the round at whose start the
+  // channel changed phase and the short block the round of its short visit,
+  // both -1 until the switch.
   typedef struct {
-    int chan;
+    int       chan;
     int from;
-    int to;
+    int       to;
+    longint   switch_block;
+    longint   short_block;
   } sx_ref_move_t;
 
   class sx_ref_admission;
@@ -944,6 +955,19 @@ package sx_ref_pkg;
     int phase[NumChannels];
     int phase_count[2][4];
     gen_t gen[NumChannels];
+
+    // Rebalancer of each client. Held quarter units stay in cost until a
+    // plan finds the phases within one. Every move that switched goes to
+    // the log. A bench sees a release in released (the units of the last
+    // one) and a new move in planned (moves chosen so far).
+    int held[2];
+    int released[2];
+    int planned[2];
+    balance_e balance[2];
+    sx_ref_move_t move[2];
+    bit short_issued[2];
+    sx_ref_move_t log[$];
+    longint last_round;
 
     function new();
       part = '0;
@@ -960,6 +984,12 @@ package sx_ref_pkg;
         gen[c] = '0;
       end
       foreach (phase_count[i, j]) phase_count[i][j] = 0;
+      held = '{0, 0};
+      released = '{0, 0};
+      planned = '{0, 0};
+      balance = '{BalanceIdle, BalanceIdle};
+      short_issued = '{1'b0, 1'b0};
+      last_round = -1;
     endfunction
 
     function bit owner(int chan);
@@ -982,20 +1012,34 @@ package sx_ref_pkg;
       return 1'b1;
     endfunction
 
-    function admit_e enable_chan(int chan, cfg_t cfg, ctl_t ctl);
+    function bit balancing(bit client);
+      return balance[client] != BalanceIdle;
+    endfunction
+
+    // Outcome of an enable without acting on it
+    function admit_e check_enable(int chan, cfg_t cfg, ctl_t ctl);
       bit client;
       int charge;
       int quota;
-      int best;
       client = owner(chan);
       charge = cfg.decim ? DecimatedCost : FullRateCost;
       quota  = client ? int'(part.quota1) : int'(part.quota0);
       if (!part.locked) return AdmitNotLocked;
-      if (enabled[chan] || draining[chan]) return AdmitBusy;
+      if (enabled[chan] || draining[chan] || balancing(client)) return AdmitBusy;
       if (!cfg_ok(cfg, ctl)) return AdmitRefused;
       if (cost[client] + charge > quota) return AdmitOverQuota;
       if (cost[0] + cost[1] + charge > int'(TotalQuarters)) return AdmitOverTotal;
-      cost[client] += charge;
+      return AdmitAccepted;
+    endfunction
+
+    function admit_e enable_chan(int chan, cfg_t cfg, ctl_t ctl);
+      bit client;
+      int best;
+      admit_e status;
+      status = check_enable(chan, cfg, ctl);
+      if (status != AdmitAccepted) return status;
+      client = owner(chan);
+      cost[client] += cfg.decim ? DecimatedCost : FullRateCost;
       enabled[chan] = 1'b1;
       decim[chan] = cfg.decim;
       gen[chan] = gen[chan] + 1'b1;
@@ -1009,14 +1053,27 @@ package sx_ref_pkg;
       return AdmitAccepted;
     endfunction
 
+    // A decimated disable leaves its quarter unit held and starts a
+    // rebalance, or plans again when it takes the channel being moved
+    // before its short visit was issued
     function admit_e disable_chan(int chan);
       bit client;
       client = owner(chan);
       if (!enabled[chan]) return AdmitBusy;
       enabled[chan]  = 1'b0;
       draining[chan] = 1'b1;
-      cost[client] -= decim[chan] ? DecimatedCost : FullRateCost;
-      if (decim[chan]) phase_count[client][phase[chan]]--;
+      if (!decim[chan]) begin
+        cost[client] -= FullRateCost;
+        return AdmitAccepted;
+      end
+      phase_count[client][phase[chan]]--;
+      held[client] += DecimatedCost;
+      if (balancing(client) && move[client].chan == chan && !short_issued[client]) begin
+        balance[client] = BalanceIdle;
+        plan(client);
+      end else if (!balancing(client)) begin
+        plan(client);
+      end
       return AdmitAccepted;
     endfunction
 
@@ -1024,10 +1081,6 @@ package sx_ref_pkg;
       draining[chan] = 1'b0;
     endfunction
 
-    // Phase rebalancing after a disable of the client. While the fullest
-    // phase holds two or more channels over the emptiest, the lowest enabled
-    // decimated channel of the fullest phase moves to the emptiest phase (the
-    // lowest phase number wins each tie). Returns the moves in order.
     function bit balanced(bit client);
       int high;
       int low;
@@ -1040,35 +1093,98 @@ package sx_ref_pkg;
       return high - low < 2;
     endfunction
 
-    function void rebalance(bit client, ref sx_ref_move_t moves[$]);
+    // Plan, pick and select: release the held charge when the phases are
+    // within one, otherwise choose the lowest enabled decimated channel of
+    // the fullest phase for the emptiest (lowest phase number on a tie)
+    function void plan(bit client);
       int fullest;
       int emptiest;
-      sx_ref_move_t m;
-      moves.delete();
-      while (!balanced(
-          client
-      )) begin
-        fullest  = 0;
-        emptiest = 0;
-        for (int p = 1; p < 4; p++) begin
-          if (phase_count[client][p] > phase_count[client][fullest]) fullest = p;
-          if (phase_count[client][p] < phase_count[client][emptiest]) emptiest = p;
+      if (balanced(client)) begin
+        released[client] = held[client];
+        cost[client] -= held[client];
+        held[client] = 0;
+        balance[client] = BalanceIdle;
+        return;
+      end
+      fullest  = 0;
+      emptiest = 0;
+      for (int p = 1; p < 4; p++) begin
+        if (phase_count[client][p] > phase_count[client][fullest]) fullest = p;
+        if (phase_count[client][p] < phase_count[client][emptiest]) emptiest = p;
+      end
+      move[client].chan = -1;
+      for (int c = NumChannels - 1; c >= 0; c--) begin
+        if (enabled[c] && decim[c] && owner(c) == client && phase[c] == fullest) begin
+          move[client].chan = c;
         end
-        m.chan = -1;
-        for (int c = NumChannels - 1; c >= 0; c--) begin
-          if (enabled[c] && decim[c] && owner(c) == client && phase[c] == fullest) m.chan = c;
+      end
+      if (move[client].chan < 0) begin
+        $error("rebalance: phase %0d of client %0d counts %0d but holds no channel", fullest,
+               client, phase_count[client][fullest]);
+        balance[client] = BalanceIdle;
+        return;
+      end
+      move[client].from = fullest;
+      move[client].to = emptiest;
+      move[client].switch_block = -1;
+      move[client].short_block = -1;
+      balance[client] = BalanceWait;
+      short_issued[client] = 1'b0;
+      planned[client]++;
+    endfunction
+
+    // The round of block b starts. A move waiting for a round of its old
+    // phase switches the channel to the new phase, and its short visit
+    // falls in the first round of that phase.
+    function void round_start(longint b);
+      for (int k = 0; k < 2; k++) begin
+        if (balance[k] == BalanceWait && int'(b % 4) == move[k].from) switch_move(1'(k), b);
+      end
+      if (b > last_round) last_round = b;
+    endfunction
+
+    // The client's move switches at the start of the round of block b
+    function void switch_move(bit client, longint b);
+      int c;
+      if (balance[client] != BalanceWait) return;
+      c = move[client].chan;
+      phase[c] = move[client].to;
+      phase_count[client][move[client].from]--;
+      phase_count[client][move[client].to]++;
+      move[client].switch_block = b;
+      move[client].short_block = b + (move[client].to - move[client].from + 4) % 4;
+      balance[client] = BalanceShort;
+      log.push_back(move[client]);
+    endfunction
+
+    // The short visit of the client's move has been issued
+    function void short_issue(bit client);
+      if (balance[client] == BalanceShort) short_issued[client] = 1'b1;
+    endfunction
+
+    // The short visit has written back, so the rebalancer plans again
+    function void short_done(bit client);
+      if (balance[client] != BalanceShort) return;
+      short_issued[client] = 1'b1;
+      balance[client] = BalanceIdle;
+      plan(client);
+    endfunction
+
+    // Rounds up to block b started in order, each short visit written back
+    // before the next round starts and issued in its own round. Within the
+    // budget of the scheduler page every visit of a round has written back
+    // before the next block is posted, so a bench with a steady engine can
+    // step the rebalancer by blocks alone.
+    function void advance(longint b);
+      if (!balancing(1'b0) && !balancing(1'b1) && b > last_round) last_round = b - 1;
+      for (longint r = last_round + 1; r <= b; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          if (balance[k] == BalanceShort && move[k].short_block < r) short_done(1'(k));
         end
-        if (m.chan < 0) begin
-          $error("rebalance: phase %0d of client %0d counts %0d but holds no channel", fullest,
-                 client, phase_count[client][fullest]);
-          return;
+        round_start(r);
+        for (int k = 0; k < 2; k++) begin
+          if (balance[k] == BalanceShort && move[k].short_block == r) short_issue(1'(k));
         end
-        m.from = fullest;
-        m.to = emptiest;
-        phase[m.chan] = emptiest;
-        phase_count[client][fullest]--;
-        phase_count[client][emptiest]++;
-        moves.push_back(m);
       end
     endfunction
   endclass

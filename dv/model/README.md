@@ -88,17 +88,39 @@ offset 152, and a decimated visit of blocks 320 to 323 at offset 920.
 
 ### Admission: `sx_ref_admission`
 
-`part_t part` must be set first. `admit_e enable_chan(int chan, cfg_t cfg,
-ctl_t ctl)` applies the rules of the scheduler page in order and, when
-accepted, charges the cost, bumps `gen[chan]` and picks the decimation phase
-(`phase[chan]`). `admit_e disable_chan(int chan)` releases the cost and marks
-the channel draining until `drained(chan)`. `owner(chan)`, `cost[2]` and the
-static `cfg_ok(cfg, ctl)` are public. `rebalance(client, moves)` gives the
-moves that bring a client's phases back within one, in the order the
-scheduler plans them. When each move switches and when its short visit runs
-depends on the rounds, so a bench derives that from the block of the disable.
-The cost of a decimated channel is released at once, which matches the
-hardware once the rebalance has finished.
+`part_t part` must be set first. `admit_e check_enable(int chan, cfg_t cfg,
+ctl_t ctl)` applies the rules of the scheduler page in order without acting,
+and `enable_chan` does the same and, when accepted, charges the cost, bumps
+`gen[chan]` and picks the decimation phase (`phase[chan]`). `admit_e
+disable_chan(int chan)` marks the channel draining until `drained(chan)`.
+`owner(chan)`, `cost[2]` and the static `cfg_ok(cfg, ctl)` are public.
+
+Each client has a rebalancer that follows the scheduler page step by step.
+A decimated disable takes the channel out of its phase count, adds its
+quarter unit to `held[client]` (which stays in `cost`) and plans. A plan
+either releases the held units, when the client's phases are within one, or
+picks the lowest enabled decimated channel of the fullest phase for the
+emptiest (`move[client]`, state `BalanceWait`). While `balancing(client)` is
+set every enable of the client is busy. The bench tells the model what the
+scheduler did:
+
+| method | event |
+|---|---|
+| `round_start(b)` | the round of block `b` starts; a waiting move whose old phase is `b mod 4` switches (`switch_move`), state `BalanceShort` |
+| `switch_move(client, b)` | one client's move switches at round `b` |
+| `short_issue(client)` | the short visit has been issued, so a disable of the mover no longer drops the move |
+| `short_done(client)` | the short visit has written back, so the rebalancer plans again |
+| `advance(b)` | rounds up to `b` in order, with each short visit issued in its round and written back before the next round starts |
+
+A disable of the mover before its short visit was issued drops the move and
+plans again. Every move that switched is appended to `log` with its switch
+round and the round of its short visit (`short_block`, the switch round plus
+the phase distance, which assumes no span in between). `released[client]`
+holds the units of the last release and `planned[client]` counts the moves
+chosen, so a bench can see each step. `advance` is for a bench whose engine
+keeps to the budget, where every visit of a round writes back before the
+next block is posted. A bench with a random engine calls the other methods
+from the visits and writebacks it sees.
 
 ### Ideal path: `sx_ref_ideal`
 

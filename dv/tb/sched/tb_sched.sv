@@ -14,9 +14,12 @@ module tb_sched;
 
   // A move is planned a few cycles before the disable's response. The channel
   // changes phase at a later round start and then makes a short visit, and an
-  // enable of the client is busy until that visit has written back.
+  // enable of the client is busy until the plan after that visit's writeback.
+  // The plan takes its four cycles after the registered count compare, so a
+  // release lands within ReleaseLag cycles of the disable's response or the
+  // writeback.
   localparam int MoveSlack = 10;
-  localparam int BalanceBusy = 5;
+  localparam int ReleaseLag = 5;
 
   // Pacing run
   localparam int PaceVisit = VisitCycles;
@@ -27,7 +30,8 @@ module tb_sched;
   typedef enum int {
     EvRsp,
     EvVisit,
-    EvPost
+    EvPost,
+    EvWriteback
   } ev_kind_e;
 
   typedef struct {
@@ -43,6 +47,7 @@ module tb_sched;
     rsp_t     rsp;
     visit_t   visit;
     post_t    post;
+    chan_t    chan;
   } event_t;
 
   typedef struct {
@@ -150,11 +155,20 @@ module tb_sched;
   longint disable_time[NumChannels];
   longint lock_time;
   move_rec_t moves[NumChannels][$];
-  longint balance_time[2];
   int round_max;
   longint pend_set[NumChannels][2][$];
-  int move_client[2];
-  bit replan[2];
+
+  // Rebalancer timing around the model: when each client's current move was
+  // planned, the round in which it must switch at the latest, whether its
+  // short visit is waiting for its writeback, and the last release
+  longint plan_at[2];
+  longint must_switch[2];
+  longint last_from[2];
+  bit short_early[2];
+  bit short_wb[2];
+  longint release_at[2];
+  int release_units[2];
+  longint first_shown[longint];
   int last_write_chan = -1;
   chan_reg_e last_write_word;
   longint last_write_at;
@@ -323,91 +337,67 @@ module tb_sched;
     return -Never;
   endfunction
 
-  // One plan step for client k at t: while the fullest phase holds two over
-  // the emptiest (lowest phase on a tie), its lowest channel moves there
-  function automatic void plan_moves(bit k, longint t);
-    int fullest;
-    int emptiest;
-    int c;
-    move_rec_t m;
-    fullest  = 0;
-    emptiest = 0;
-    for (int p = 1; p < 4; p++) begin
-      if (adm.phase_count[k][p] > adm.phase_count[k][fullest]) fullest = p;
-      if (adm.phase_count[k][p] < adm.phase_count[k][emptiest]) emptiest = p;
-    end
-    balance_time[k] = t;
-    if (adm.phase_count[k][fullest] - adm.phase_count[k][emptiest] < 2) return;
-    c = -1;
-    for (int j = NumChannels - 1; j >= 0; j--) begin
-      if (adm.enabled[j] && adm.decim[j] && adm.owner(j) == k && adm.phase[j] == fullest) c = j;
-    end
-    if (c < 0) begin
-      fail($sformatf("client %0d: phase %0d is fullest but holds no channel", k, fullest));
+  // After a step of client k's rebalancer at t: a release or a new move
+  function automatic void after_step(bit k, longint t, int planned_before, int held_before);
+    if (!adm.balancing(k)) begin
+      if (held_before > 0 && adm.held[k] == 0) begin
+        release_at[k] = t;
+        release_units[k] = adm.released[k];
+        count("rebalance_release");
+      end
       return;
     end
-    adm.phase[c] = emptiest;
-    adm.phase_count[k][fullest]--;
-    adm.phase_count[k][emptiest]++;
-    m.at = t;
-    m.from = fullest;
-    m.to = emptiest;
-    m.short_seen = 1'b0;
-    m.short_at = 0;
-    moves[c].push_back(m);
-    if (moves[c].size() > 4) void'(moves[c].pop_front());
-    move_client[k] = c;
-    count("rebalance_move");
-  endfunction
-
-  // A client's move ends when its short visit has written back, and the
-  // scheduler then plans again for the disables that came meanwhile
-  function automatic void close_moves(longint upto);
-    for (int k = 0; k < 2; k++) begin
+    if (adm.planned[k] != planned_before) begin
+      move_rec_t m;
       int c;
-      int m;
-      longint done;
-      c = move_client[k];
-      if (c < 0) continue;
-      m = moves[c].size() - 1;
-      if (!moves[c][m].short_seen) continue;
-      done = writeback_of(c, moves[c][m].short_at);
-      if (done == Never || done + 2 > upto) continue;
-      move_client[k] = -1;
-      if (replan[k]) count("replan_after_move");
-      replan[k] = 1'b0;
-      plan_moves(1'(k), done + 2);
+      c = adm.move[k].chan;
+      m.at = t;
+      m.from = adm.move[k].from;
+      m.to = adm.move[k].to;
+      m.short_seen = 1'b0;
+      m.short_at = 0;
+      moves[c].push_back(m);
+      if (moves[c].size() > 4) void'(moves[c].pop_front());
+      plan_at[k] = t;
+      must_switch[k] = -1;
+      last_from[k] = -1;
+      short_wb[k] = 1'b0;
+      count("rebalance_move");
     end
   endfunction
 
-  // Whether client k may still be rebalancing at t: between a disable that
-  // planned a move and the writeback of that move's short visit
-  function automatic bit client_balancing(bit k, longint t);
-    if (t <= balance_time[k] + BalanceBusy) return 1'b1;
-    if (move_client[k] >= 0 || replan[k]) return 1'b1;
-    for (int c = 0; c < NumChannels; c++) begin
-      if (adm.owner(c) != k) continue;
-      foreach (moves[c][i]) begin
-        if (moves[c][i].at <= t && (!moves[c][i].short_seen || writeback_of(
-                c, moves[c][i].short_at
-            ) >= t - BalanceBusy)) begin
-          return 1'b1;
-        end
-      end
-    end
-    return 1'b0;
+  // The short visit of the client's move has written back, so its rebalancer
+  // plans again
+  function automatic void judge_writeback(int c, longint t);
+    bit k;
+    int planned_before;
+    int held_before;
+    k = adm.owner(c);
+    if (!short_wb[k] || adm.move[k].chan != c) return;
+    short_wb[k] = 1'b0;
+    planned_before = adm.planned[k];
+    held_before = adm.held[k];
+    adm.short_done(k);
+    if (adm.balancing(k)) count("replan_after_move");
+    after_step(k, t, planned_before, held_before);
   endfunction
 
-  // Whether client k is surely rebalancing at t: a move planned well before
-  // t has not made its short visit yet
-  function automatic bit client_surely_balancing(bit k, longint t);
-    for (int c = 0; c < NumChannels; c++) begin
-      if (adm.owner(c) != k) continue;
-      foreach (moves[c][i]) begin
-        if (moves[c][i].at < t - BalanceBusy && !moves[c][i].short_seen) return 1'b1;
+  // Block of a visit of c that shows within a few cycles of t among the
+  // events not yet judged, which means it was issued before a disable
+  // answered at t, or -1
+  function automatic longint visit_follows(int c, longint t);
+    foreach (events[i]) begin
+      if (events[i].kind == EvVisit && int'(events[i].visit.chan) == c && events[i].at <= t + 8) begin
+        return longint'(events[i].visit.block);
       end
     end
-    return 1'b0;
+    return -1;
+  endfunction
+
+  // Whether a release of client k may have come after an enable's decision,
+  // which falls in one cycle between its acceptance and its response
+  function automatic bit release_open(bit k, longint accepted);
+    return release_at[k] >= 0 && accepted < release_at[k] + ReleaseLag;
   endfunction
 
   // Pending bit check of one visit shown at t: a write well before the
@@ -501,9 +491,14 @@ module tb_sched;
     pace_accepts.delete();
     post_queue.delete();
     lock_time = Never;
-    balance_time = '{-Never, -Never};
-    move_client = '{-1, -1};
-    replan = '{1'b0, 1'b0};
+    plan_at = '{-Never, -Never};
+    must_switch = '{-1, -1};
+    last_from = '{-1, -1};
+    short_early = '{1'b0, 1'b0};
+    short_wb = '{1'b0, 1'b0};
+    release_at = '{-1, -1};
+    release_units = '{0, 0};
+    first_shown.delete();
     cur_block = -1;
     cur_chan = -1;
     visit_shown = 1'b0;
@@ -638,6 +633,26 @@ module tb_sched;
       end
 
       OpDisable: begin
+        bit owner;
+        bit moving;
+        int planned_before;
+        int held_before;
+        owner  = adm.owner(c);
+        moving = adm.balancing(owner) && adm.move[owner].chan == c;
+        // A short visit that shows after the disable was issued before it,
+        // so the move stands
+        if (moving && adm.balance[owner] == BalanceWait && adm.enabled[c]) begin
+          longint b;
+          b = visit_follows(c, t);
+          if (b >= 0 && int'(b % 4) == adm.move[owner].to && last_from[owner] >= 0) begin
+            adm.switch_move(owner, last_from[owner]);
+            adm.short_issue(owner);
+            short_early[owner] = 1'b1;
+            count("disable_after_short_issue");
+          end
+        end
+        planned_before = adm.planned[owner];
+        held_before = adm.held[owner];
         expected = adm.disable_chan(c);
         check(r.status == expected, $sformatf(
               "chan %0d: disable got %s, model %s", c, r.status.name(), expected.name()));
@@ -646,25 +661,19 @@ module tb_sched;
           disable_time[c] = t;
           en_hist[c].push_back('{t, 1'b0});
           count("disable");
-          // A disable of the channel being moved ends the move, and the
-          // scheduler plans again at once. The counts come out the same
-          // whether or not the channel had changed phase yet.
-          if (adm.decim[c] && open_move(c) >= 0) begin
-            moves[c][open_move(c)].short_at = t;
-            moves[c][open_move(c)].short_seen = 1'b1;
-            move_client[adm.owner(c)] = -1;
-            replan[adm.owner(c)] = 1'b0;
-            count("disable_of_moving");
-            plan_moves(adm.owner(c), t + 1);
-          end else if (adm.decim[c]) begin
-            // A disable during a move is planned for once that move's short
-            // visit has written back
-            if (move_client[adm.owner(c)] >= 0) begin
-              replan[adm.owner(c)] = 1'b1;
+          if (adm.decim[c]) begin
+            if (moving && open_move(
+                    c
+                ) >= 0 && !(adm.balancing(
+                    owner
+                ) && adm.move[owner].chan == c)) begin
+              moves[c][open_move(c)].short_at   = t;
+              moves[c][open_move(c)].short_seen = 1'b1;
+              count("disable_of_moving");
+            end else if (moving || held_before > 0) begin
               count("disable_during_move");
-            end else begin
-              plan_moves(adm.owner(c), t);
             end
+            after_step(owner, t, planned_before, held_before + 1);
           end
         end else begin
           count("disable_idle");
@@ -672,42 +681,57 @@ module tb_sched;
       end
 
       OpEnable: begin
+        bit owner;
+        int charge;
         if (lock_time != Never && executed >= lock_time - 2 && executed <= lock_time + 2) begin
           adm.part.locked = r.status != AdmitNotLocked;
         end else begin
           adm.part.locked = lock_time != Never && executed > lock_time;
         end
+        owner = adm.owner(c);
         if (!adm.enabled[c] && state == EngineUnsure) begin
-          adm.draining[c] = r.status == AdmitBusy;
+          adm.draining[c] = r.status == AdmitBusy && !adm.balancing(owner);
         end else begin
           adm.draining[c] = state == EngineIn;
         end
-        // Busy while the client's phases are being rebalanced, which changes
-        // nothing
-        if (r.status == AdmitBusy && adm.part.locked && !adm.enabled[c] && client_balancing(
-                adm.owner(c), t
-            )) begin
-          count("enable_busy_rebalance");
-          return;
+        charge   = ch[c].cfg.decim ? int'(DecimatedCost) : int'(FullRateCost);
+        expected = adm.check_enable(c, ch[c].cfg, ch[c].ctl);
+        // A release within the enable's time may have come after its
+        // decision: busy for the owner, over total for the other client
+        if (release_open(owner, sent.accept) || release_open(!owner, sent.accept)) begin
+          count("enable_window");
+          if (r.status != expected && r.status == AdmitBusy && release_open(
+                  owner, sent.accept
+              ) && expected != AdmitNotLocked) begin
+            count("enable_window_busy");
+            count("enable_AdmitBusy");
+            return;
+          end
+          if (r.status != expected && r.status == AdmitOverTotal && expected == AdmitAccepted &&
+              release_open(
+                  !owner, sent.accept
+              ) && adm.cost[0] + adm.cost[1] + release_units[!owner] + charge >
+                  int'(TotalQuarters)) begin
+            count("enable_window_over_total");
+            count("enable_AdmitOverTotal");
+            return;
+          end
         end
-        check(!(adm.part.locked && !adm.enabled[c] && client_surely_balancing(adm.owner(c), t)),
-              $sformatf("chan %0d: enable got %s while its client rebalances", c, r.status.name()));
-        // The other client's held charge stays in the total until its move
-        // has completed, while the model has already released it
-        if (r.status == AdmitOverTotal && client_balancing(
-                !adm.owner(c), t
-            ) && adm.cost[0] + adm.cost[1] + (ch[c].cfg.decim ? 1 : 4) <= int'(TotalQuarters)) begin
-          count("enable_over_total_held");
-          return;
+        if (expected == AdmitBusy && adm.balancing(
+                owner
+            ) && !adm.enabled[c] && !adm.draining[c]) begin
+          count("enable_busy_rebalance");
         end
         expected = adm.enable_chan(c, ch[c].cfg, ch[c].ctl);
         check(r.status == expected, $sformatf(
-              "chan %0d: enable got %s, model %s (cost %0d/%0d)",
+              "chan %0d: enable got %s, model %s (cost %0d/%0d, held %0d/%0d)",
               c,
               r.status.name(),
               expected.name(),
               adm.cost[0],
-              adm.cost[1]
+              adm.cost[1],
+              adm.held[0],
+              adm.held[1]
               ));
         if (expected == AdmitAccepted) begin
           ch[c].enabled(adm.gen[c]);
@@ -718,7 +742,9 @@ module tb_sched;
           if (adm.decim[c]) count("enable_decimated");
           if (sent.lane == 2) count("enable_handover");
         end
-        if (expected == AdmitBusy && !adm.enabled[c]) count("enable_busy_draining");
+        if (expected == AdmitBusy && !adm.enabled[c] && adm.draining[c]) begin
+          count("enable_busy_draining");
+        end
         count($sformatf("enable_%s", expected.name()));
       end
 
@@ -768,7 +794,8 @@ module tb_sched;
       check(cur_block < 0 || b > cur_block, $sformatf("block %0d after block %0d", b, cur_block));
       close_rounds(b);
       cur_block = b;
-      cur_chan  = -1;
+      cur_chan = -1;
+      first_shown[b] = t;
     end
     check(c > cur_chan, $sformatf("chan %0d after chan %0d in block %0d", c, cur_chan, b));
     cur_chan = c;
@@ -784,19 +811,62 @@ module tb_sched;
     if (v.init) count("visit_init");
     ch[c].first_visit = 1'b0;
     if (adm.decim[c]) begin
+      bit k;
       int m;
-      // A moved channel keeps its old phase until a round of that phase
-      // starts, and its first visit in the new phase is short
+      k = adm.owner(c);
       m = open_move(c);
-      if (m >= 0 && int'(b % 4) == moves[c][m].to) begin
-        check(v.short_group, $sformatf(
-              "chan %0d: first visit in phase %0d not short", c, moves[c][m].to));
-        moves[c][m].short_seen = 1'b1;
-        moves[c][m].short_at   = t;
-        count("visit_short");
+      if (adm.balancing(
+              k
+          ) && adm.move[k].chan == c && (!adm.short_issued[k] || short_early[k])) begin
+        int from;
+        int to;
+        int d;
+        from = adm.move[k].from;
+        to = adm.move[k].to;
+        d = (to - from + 4) % 4;
+        // The channel keeps its old phase until a round of that phase starts
+        // after the plan, and its first visit in the new phase is short
+        if (int'(b % 4) == to) begin
+          check(v.short_group, $sformatf("chan %0d: first visit in phase %0d not short", c, to));
+          check(last_from[k] >= 0 && first_shown[last_from[k]] >= plan_at[k] - MoveSlack, $sformatf(
+                "chan %0d: switched in round %0d, which began before the plan at %0d",
+                c,
+                last_from[k],
+                plan_at[k]
+                ));
+          adm.switch_move(k, last_from[k]);
+          adm.short_issue(k);
+          short_early[k] = 1'b0;
+          short_wb[k] = 1'b1;
+          if (m >= 0) begin
+            moves[c][m].short_seen = 1'b1;
+            moves[c][m].short_at   = t;
+          end
+          count("visit_short");
+        end else begin
+          check(!v.short_group, $sformatf("chan %0d: short visit in block %0d", c, b));
+          check(int'(b % 4) == from && adm.balance[k] == BalanceWait, $sformatf(
+                "chan %0d: visit in block %0d while moving from phase %0d to %0d", c, b, from, to));
+          check(must_switch[k] < 0, $sformatf(
+                "chan %0d: still in phase %0d after the round of block %0d", c, from, must_switch[k]
+                ));
+          last_from[k] = b;
+          if (post_time.exists(b) && post_time[b] > plan_at[k] + MoveSlack) begin
+            must_switch[k] = b;
+            count("move_switch_timed");
+          end
+        end
       end else begin
-        check(!v.short_group, $sformatf("chan %0d: short visit in block %0d", c, b));
-        check(int'(b % 4) == (m >= 0 ? moves[c][m].from : adm.phase[c]), $sformatf(
+        check(!v.short_group, $sformatf(
+              "chan %0d: short visit in block %0d (client %0d %s, chan %0d, issued %0d)",
+              c,
+              b,
+              k,
+              adm.balance[k].name(),
+              adm.move[k].chan,
+              adm.short_issued[k]
+              ));
+        check(int'(b % 4) == adm.phase[c], $sformatf(
               "chan %0d: decimated visit in block %0d, phase %0d", c, b, adm.phase[c]));
       end
       count("visit_decimated");
@@ -831,11 +901,11 @@ module tb_sched;
     while (events.size() > 0 && events[0].at <= upto) begin
       event_t e;
       e = events.pop_front();
-      close_moves(e.at);
       case (e.kind)
-        EvRsp:   judge_response(e.sent, e.rsp, e.at);
-        EvVisit: judge_visit(e.visit, e.at);
-        default: ;
+        EvRsp:       judge_response(e.sent, e.rsp, e.at);
+        EvVisit:     judge_visit(e.visit, e.at);
+        EvWriteback: judge_writeback(int'(e.chan), e.at);
+        default:     ;
       endcase
     end
   endfunction
@@ -931,17 +1001,13 @@ module tb_sched;
     return list[$urandom_range(list.size()-1)];
   endfunction
 
-  // Disables leave a channel that is being moved alone, because the model
-  // moves it when the move is planned and the scheduler only later
   function automatic int disable_channel();
     int list[$];
-    int c;
     for (int k = 0; k < NumChannels; k++) begin
-      if (adm.enabled[k] && open_move(k) < 0) list.push_back(k);
+      if (adm.enabled[k]) list.push_back(k);
     end
     if (list.size() != 0) return list[$urandom_range(list.size()-1)];
-    c = hot_channel();
-    return open_move(c) < 0 ? c : (c + 1) % NumChannels;
+    return hot_channel();
   endfunction
 
   // A page set up to pass or, sometimes, to break one limit, then an enable
@@ -1233,6 +1299,13 @@ module tb_sched;
         if (wb_time[c].size() > 0) wb_time[c][$] = cycle;
         last_wb[c] = nco_wr_data;
         has_wb[c]  = 1'b1;
+        begin
+          event_t e;
+          e.kind = EvWriteback;
+          e.at   = cycle;
+          e.chan = nco_wr_chan;
+          events.push_back(e);
+        end
       end
 
       // Visits
@@ -1583,7 +1656,8 @@ module tb_sched;
       wait_judged();
     end
     for (int i = 0; i < 8; i++) check(adm.enabled[targets[i]], "churn: full-rate enable lost");
-    check(adm.cost[0] == 123, $sformatf("churn: client 0 cost %0d", adm.cost[0]));
+    check(!adm.balancing(1'b0) && adm.cost[0] == 123, $sformatf(
+          "churn: client 0 cost %0d with %0d held", adm.cost[0], adm.held[0]));
     high = 0;
     low  = NumChannels;
     for (int ph = 0; ph < 4; ph++) begin
@@ -1594,10 +1668,7 @@ module tb_sched;
     for (int c = 0; c < 64; c++) todo[0].push_back(make_cmd(0, OpStateRead, c, RegState, '0));
     wait_judged();
     for (int wait_round = 0; wait_round < 100; wait_round++) begin
-      bit open;
-      open = 1'b0;
-      for (int c = 0; c < 64; c++) open |= open_move(c) >= 0;
-      if (!open) break;
+      if (!adm.balancing(1'b0) && !adm.balancing(1'b1)) break;
       repeat (PacePost) @(posedge clk);
     end
     repeat (2 * PacePost) @(posedge clk);
@@ -1726,6 +1797,7 @@ module tb_sched;
   initial begin
     string required[$];
     int missing;
+    int decisions;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("episodes=%d", num_episodes));
     void'($value$plusargs("episode_cycles=%d", episode_cycles));
@@ -1802,7 +1874,13 @@ module tb_sched;
         "pace_tick_visit",
         "churn_round",
         "rebalance_move",
+        "rebalance_release",
+        "replan_after_move",
+        "move_switch_timed",
+        "disable_during_move",
+        "disable_of_moving",
         "enable_busy_rebalance",
+        "enable_window",
         "first_cycle_access",
         "reset_in_traffic",
         "tick_enable",
@@ -1829,6 +1907,14 @@ module tb_sched;
         missing++;
       end
     end
+    decisions = 0;
+    foreach (counts[name]) begin
+      if (name.substr(0, 11) == "enable_Admit") decisions += counts[name];
+    end
+    $display(
+        "  admission: %0d enable decisions against the model, %0d busy, %0d in a release span (%0d busy)",
+        decisions, get_count("enable_AdmitBusy"), get_count("enable_window"), get_count(
+        "enable_window_busy"));
     $display("%0d cycles, %0d resets, %0d errors", cycle, resets, errors);
     if (errors != 0 || missing != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");

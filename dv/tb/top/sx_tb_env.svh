@@ -1,5 +1,9 @@
 // Environment: drivers, memory, rings, model and the end-of-run comparison
 
+// Samples from the last sample of a block at the front-end port to its post
+// in the scheduler, with margin for the FIFO crossing
+localparam longint PostLag = 16;
+
 // An ingest event we expect both clients to receive
 class sx_tb_event_expect;
   event_kind_e kind;
@@ -56,7 +60,11 @@ class sx_tb_env;
   int latency_unmeasured;
   int enable_busy;
   int moves;
-  longint rebalance_done_block = -1;
+  int moves_taken;
+  int admit_decisions;
+  int admit_decisions_open;
+  int admit_busy;
+  int admit_busy_open;
   longint latency_max[2];
   longint written_max[2];
   int events_compared;
@@ -84,6 +92,7 @@ class sx_tb_env;
     samples = new();
     engine = new(code, samples);
     admission = new();
+    moves_taken = 0;
     part = admission.part;
     engine.part = part;
     chans.delete();
@@ -363,29 +372,101 @@ class sx_tb_env;
         '($floor(sat.doppler_rate * 256.0 / SampleRate / SampleRate * 281474976710656.0 + 0.5));
   endfunction
 
-  // Enable with the admission outcome the model expects. The model does not
-  // know when a rebalance runs, so with retry_busy a busy answer is retried.
+  // Model rebalancer stepped to the rounds that surely started before the
+  // sample index, and the moves that switched copied to their channels
+  function void rebalance_sync(longint index);
+    if (index >= 0) admission.advance(floor_div(index - PostLag, BlockSamples) - 1);
+    take_moves();
+  endfunction
+
+  function void take_moves();
+    while (moves_taken < admission.log.size()) begin
+      sx_ref_move_t m = admission.log[moves_taken];
+      sx_tb_chan mover = null;
+      moves_taken++;
+      foreach (chans[j]) begin
+        if (chans[j].abs == m.chan && chans[j].enabled && chans[j].disable_block < 0) begin
+          mover = chans[j];
+        end
+      end
+      if (mover == null) begin
+        sx_tb_log::error($sformatf("rebalance moves channel %0d, unknown to the bench", m.chan));
+        continue;
+      end
+      mover.move_block.push_back(m.switch_block + 1);
+      mover.move_phase.push_back(m.to);
+      mover.short_block.push_back(m.short_block);
+      mover.phase = m.to;
+      moves++;
+      sx_tb_log::info($sformatf(
+                      "%s moves from phase %0d to %0d in round %0d, short visit in round %0d",
+                      mover.name,
+                      m.from,
+                      m.to,
+                      m.switch_block,
+                      m.short_block
+                      ));
+    end
+  endfunction
+
+  // Model outcome of an enable decided between sample indices first and
+  // last. A short visit may write back in the round of its block, so while
+  // that round may have started and the next surely has not, the answer can
+  // come from either side of the plan step that follows the writeback.
+  function admit_e score_enable(sx_tb_chan ch, longint first, longint last, admit_e got);
+    longint sure = floor_div(first - PostLag, BlockSamples) - 1;
+    longint maybe = floor_div(last, BlockSamples) - 1;
+    bit open[2];
+    admit_e want = admission.check_enable(ch.abs, ch.mirror.cfg, ch.mirror.ctl);
+    for (int k = 0; k < 2; k++) begin
+      open[k] = admission.balance[k] == BalanceShort && admission.move[k].short_block <= maybe &&
+          admission.move[k].short_block + 1 > sure;
+    end
+    if (open[0] || open[1]) begin
+      admit_decisions_open++;
+      if (got == AdmitBusy) admit_busy_open++;
+      if (got != want) begin
+        for (int k = 0; k < 2; k++) if (open[k]) admission.short_done(1'(k));
+        take_moves();
+        want = admission.check_enable(ch.abs, ch.mirror.cfg, ch.mirror.ctl);
+      end
+    end
+    admit_decisions++;
+    if (got == AdmitBusy) admit_busy++;
+    return want;
+  endfunction
+
+  // Enable with the admission outcome the model expects. With retry_busy a
+  // busy answer is retried once a block, each answer against the model.
   task enable_channel(sx_tb_chan ch, bit retry_busy = 1'b0);
     admit_e expect_status;
     bit [31:0] status;
     bit [31:0] state;
     int resp;
     int tries = 0;
-    ch.enable_index = fe.index_now();
     forever begin
+      ch.enable_index = fe.index_now();
+      rebalance_sync(ch.enable_index);
       bus[ch.client].write(AddrChEnable, 32'(ch.rel), resp);
       bus[ch.client].rd(AddrAdmitStatus, status);
-      if (!retry_busy || status != 32'(AdmitBusy) || tries == 16) break;
+      expect_status = score_enable(ch, ch.enable_index, fe.index_now(), admit_e'(status[2:0]));
+      if (expect_status == AdmitAccepted)
+        void'(admission.enable_chan(ch.abs, ch.mirror.cfg, ch.mirror.ctl));
+      sx_tb_log::check("register write response",
+                       resp == (expect_status == AdmitAccepted ? RespOkay : RespSlverr), $sformatf(
+                       "enable of %s: response %0d, model status %0d", ch.name, resp, expect_status
+                       ));
+      sx_tb_log::check(
+          "register read value", status == 32'(expect_status), $sformatf(
+          "enable of %s: ADMIT_STATUS %0d, expected %0d", ch.name, status, expect_status));
+      if (!retry_busy || expect_status != AdmitBusy || status != 32'(AdmitBusy) || tries == 40) begin
+        break;
+      end
       tries++;
       enable_busy++;
+      wait_blocks(1);
+      fe.wait_block_offset(32);
     end
-    expect_status = admission.enable_chan(ch.abs, ch.mirror.cfg, ch.mirror.ctl);
-    sx_tb_log::check("register write response",
-                     resp == (expect_status == AdmitAccepted ? RespOkay : RespSlverr), $sformatf(
-                     "enable of %s: response %0d, model status %0d", ch.name, resp, expect_status));
-    sx_tb_log::check("register read value", status == 32'(expect_status), $sformatf(
-                     "enable of %s: ADMIT_STATUS %0d, expected %0d", ch.name, status, expect_status
-                     ));
     if (expect_status != AdmitAccepted) return;
     ch.gen = admission.gen[ch.abs];
     ch.phase = admission.phase[ch.abs];
@@ -411,19 +492,30 @@ class sx_tb_env;
   endtask
 
   // Disable placed in the middle of a block, after the round of the block
-  // before has started and before the next round starts, so any phase move it
-  // causes applies from the round of this block. The response alone tells the
-  // outcome, so an enable can follow within the rebalance.
+  // before has started and before the next round starts, so a move it
+  // plans waits for the next round of its old phase from this block on.
+  // The response alone tells the outcome, so an enable can follow within
+  // the rebalance.
   task timed_disable(sx_tb_chan ch);
     admit_e expect_status;
-    sx_ref_move_t moved[$];
     longint block;
     int resp;
+    int planned;
     if (fe.index_now() < 0 || fe.index_now() % BlockSamples < 32 ||
         fe.index_now() % BlockSamples > 200) begin
       fe.wait_block_offset(32);
     end
     block = fe.block_now();
+    rebalance_sync(fe.index_now());
+    // The short visit of a move is issued somewhere in its round, so a
+    // disable of the moving channel then may or may not drop the move
+    if (ch.decim && admission.balance[ch.client] == BalanceShort &&
+        admission.move[ch.client].chan == ch.abs &&
+        admission.move[ch.client].short_block == block - 1) begin
+      sx_tb_log::error($sformatf(
+                       "bench timing: %s disabled in the round of its short visit", ch.name));
+    end
+    planned = admission.planned[ch.client];
     expect_status = admission.disable_chan(ch.abs);
     ch.disable_index = fe.index_now();
     ch.disable_cycle = ctl.core_cycles;
@@ -437,37 +529,13 @@ class sx_tb_env;
     if (expect_status != AdmitAccepted) return;
     ch.disable_block = block;
     ch.mirror.disabled();
-    if (!ch.decim) return;
-    admission.rebalance(1'(ch.client), moved);
-    foreach (moved[k]) begin
-      sx_tb_chan mover = null;
-      foreach (chans[j]) if (chans[j].abs == moved[k].chan) mover = chans[j];
-      if (mover == null) begin
-        sx_tb_log::error($sformatf(
-                         "rebalance moves channel %0d, unknown to the bench", moved[k].chan));
-        continue;
-      end
-      // The phase switches when the next round of the old phase starts, and
-      // the round of the new phase after it makes the short visit. The bench
-      // lets one rebalance finish before the next disable, so each move is
-      // planned at its own disable.
-      begin
-        longint switch_block = block;
-        longint short_block;
-        while (int'(switch_block % 4) != moved[k].from) switch_block++;
-        short_block = switch_block + (moved[k].to - moved[k].from + 4) % 4;
-        mover.move_block.push_back(switch_block + 1);
-        mover.move_phase.push_back(moved[k].to);
-        mover.short_block.push_back(short_block);
-        if (short_block + 1 > rebalance_done_block) rebalance_done_block = short_block + 1;
-      end
-      mover.phase = moved[k].to;
-      moves++;
+    if (admission.planned[ch.client] != planned) begin
       sx_tb_log::info($sformatf(
-                      "%s moves from phase %0d to %0d in block %0d",
-                      mover.name,
-                      moved[k].from,
-                      moved[k].to,
+                      "client %0d plans to move channel %0d from phase %0d to %0d in block %0d",
+                      ch.client,
+                      admission.move[ch.client].chan,
+                      admission.move[ch.client].from,
+                      admission.move[ch.client].to,
                       block
                       ));
     end
@@ -498,10 +566,12 @@ class sx_tb_env;
     sats.push_back(plan_satellite(spec));
   endfunction
 
-  // Until a rebalance in progress has made its short visit and released the held charge
+  // Until both rebalancers have released their held charge
   task wait_rebalance();
-    if (fe.block_now() <= rebalance_done_block) begin
-      wait_blocks(int'(rebalance_done_block - fe.block_now() + 1));
+    forever begin
+      rebalance_sync(fe.index_now());
+      if (!admission.balancing(1'b0) && !admission.balancing(1'b1)) break;
+      wait_blocks(1);
       fe.wait_block_offset(32);
     end
   endtask
@@ -608,6 +678,8 @@ class sx_tb_env;
 
   // Runs the model over every round block up to last_block
   function void predict(longint must_block, longint last_block);
+    admission.advance(last_block);
+    take_moves();
     foreach (chans[i]) begin
       sx_tb_chan ch = chans[i];
       sx_ref_channel model = new(ch.abs, 1'(ch.client));
@@ -731,6 +803,9 @@ class sx_tb_env;
       sx_tb_tick_check::check(c, tick_plan[c], chans, ticks[c], tick_settled_block);
     end
     compare_events(client_events);
+    $display(
+        "  admission: %0d enable decisions against the model, %0d busy, %0d in a short-visit window (%0d busy)",
+        admit_decisions, admit_busy, admit_decisions_open, admit_busy_open);
   endfunction
 
   function void compare_chan(sx_tb_chan ch);

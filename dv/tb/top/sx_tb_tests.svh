@@ -930,10 +930,14 @@ endclass
 // Client 0 holds 32 decimated channels, eight in each phase, and 39
 // full-rate ones. It disables the 24 decimated channels that started in
 // phases 0 to 2 and spends the freed units on full-rate channels, one
-// enable after every fourth disable, which is the disable that moves a
-// channel. Each disable waits for the rebalance before it to finish. Client
-// 1 tracks at its full quota throughout, so the block stays at 94 units
-// apart from the few blocks between a disable and its enable.
+// enable after every fourth disable, which is the disable that starts a
+// move. The enable meets the move and is retried once a block until the
+// held units are released, every answer against the model's rebalancer. In
+// the first half each disable waits for the rebalance before it, and in the
+// second half the next disable goes ahead during the move and the enable
+// follows it. Client 1 tracks at its full quota throughout, so the block
+// stays at 94 units apart from the few blocks between a disable and its
+// enable.
 class sx_tb_test_churn extends sx_tb_test;
   int chan_split = 78;
   int full_count[2] = '{39, 46};
@@ -962,6 +966,7 @@ class sx_tb_test_churn extends sx_tb_test;
     int rels[$];
     sx_tb_chan leaving[3][$];
     int order = 0;
+    int pending = -1;
     build(SigRandom);
     env.start();
     env.power_on();
@@ -1017,22 +1022,30 @@ class sx_tb_test_churn extends sx_tb_test;
     end
     for (int k = 0; k < 8; k++) begin
       for (int p = 0; p < 3; p++) begin
+        sx_tb_chan ch;
         if (k >= leaving[p].size()) continue;
-        env.timed_disable(leaving[p][k]);
-        env.wait_rebalance();
+        ch = leaving[p][k];
+        env.rebalance_sync(env.fe.index_now());
+        if (k < 4 || (env.admission.balancing(1'b0) && env.admission.move[0].chan == ch.abs)) begin
+          env.wait_rebalance();
+        end
+        env.timed_disable(ch);
         order++;
+        if (pending >= 0) begin
+          enable_extra(extra[pending]);
+          pending = -1;
+        end
         if (order % 4 == 0 && order / 4 <= extra.size()) begin
-          env.enable_channel(extra[order/4-1], 1'b1);
-          if (!extra[order/4-1].enabled) refused++;
+          if (k < 4) enable_extra(extra[order/4-1]);
+          else pending = order / 4 - 1;
         end
       end
     end
+    if (pending >= 0) enable_extra(extra[pending]);
+    env.wait_rebalance();
 
     // One more than the freed units pay for
-    for (int k = order / 4; k < extra.size(); k++) begin
-      env.enable_channel(extra[k], 1'b1);
-      if (!extra[k].enabled) refused++;
-    end
+    for (int k = order / 4; k < extra.size(); k++) enable_extra(extra[k]);
     sx_tb_log::info($sformatf(
                     "churn done in block %0d: %0d moves, %0d busy answers, %0d refused",
                     env.fe.block_now(),
@@ -1044,6 +1057,14 @@ class sx_tb_test_churn extends sx_tb_test;
 
     run_ms(2.5);
     env.finish();
+  endtask
+
+  // A new start block ahead of the retries, then the enable
+  task enable_extra(sx_tb_chan ch);
+    ch.start_block = env.fe.block_now() + 16;
+    env.page_write(ch, PageStart, 32'(ch.start_block), 1'b1);
+    env.enable_channel(ch, 1'b1);
+    if (!ch.enabled) refused++;
   endtask
 
   // STATE shows every enabled decimated channel in the phase the bench expects

@@ -1428,9 +1428,8 @@ endclass
 // lock needs the quotas to add up to 376 quarter units or less and the quota
 // is checked first. While client 1 rebalances after two disables in one
 // phase, and a third disable of the channel picked for the move, its
-// enables are busy and COST still holds the freed units. The model knows
-// nothing of the rebalance, so those answers come from the scheduler's rules,
-// and the retry after the move is scored by the model.
+// enables are busy and COST still holds the freed units, all as the model's
+// rebalancer predicts.
 class sx_tb_test_mode_admission extends sx_tb_mode_test;
   int statuses[int];
   sx_tb_chan mover;
@@ -1455,35 +1454,31 @@ class sx_tb_test_mode_admission extends sx_tb_mode_test;
   // Enable with the model's outcome
   task scored_enable(sx_tb_chan ch);
     bit [31:0] status;
+    bit balancing;
+    env.rebalance_sync(env.fe.index_now());
+    balancing = env.admission.balancing(1'(ch.client));
     env.enable_channel(ch);
     env.bus[ch.client].rd(AddrAdmitStatus, status);
+    if (balancing && status == 32'(AdmitBusy)) busy_rebalancing++;
     if (statuses.exists(int'(status))) statuses[int'(status)]++;
     else statuses[int'(status)] = 1;
     check_refused_cause(ch.client, status != 32'(AdmitAccepted), $sformatf(
                         "enable of %s with status %0d", ch.name, status));
   endtask
 
-  // Enable while the owner rebalances, which the scheduler answers with busy
-  task busy_enable(sx_tb_chan ch);
-    bit [31:0] status;
-    int resp;
-    env.bus[ch.client].write(AddrChEnable, 32'(ch.rel), resp);
-    env.bus[ch.client].rd(AddrAdmitStatus, status);
-    sx_tb_log::check(
-        "enable while rebalancing", resp == RespSlverr && status == 32'(AdmitBusy), $sformatf(
-        "enable of %s: response %0d, ADMIT_STATUS %0d, expected busy", ch.name, resp, status));
-    if (status == 32'(AdmitBusy)) busy_rebalancing++;
-    check_refused_cause(ch.client, 1'b1, $sformatf("enable of %s while rebalancing", ch.name));
-  endtask
-
+  // COST against the model, whose cost holds the units of a rebalance
   task check_cost(int client, int held);
     bit [31:0] cost;
+    env.rebalance_sync(env.fe.index_now());
     env.bus[client].rd(AddrCost, cost);
-    sx_tb_log::check("quota charged", cost == 32'(env.admission.cost[client] + held), $sformatf(
-                     "client %0d COST %0d, model %0d plus %0d held",
+    sx_tb_log::check("quota charged",
+                     cost == 32'(env.admission.cost[client]) && env.admission.held[client] == held,
+                     $sformatf(
+                     "client %0d COST %0d, model %0d with %0d held, expected %0d held",
                      client,
                      cost,
                      env.admission.cost[client],
+                     env.admission.held[client],
                      held
                      ));
     cost_checks++;
@@ -1530,6 +1525,7 @@ class sx_tb_test_mode_admission extends sx_tb_mode_test;
                        status,
                        want
                        ));
+      env.admit_decisions++;
       if (status == 32'(AdmitNotLocked)) statuses[int'(AdmitNotLocked)] = 1;
       check_refused_cause(c, 1'b1, "an enable before the lock");
     end
@@ -1577,33 +1573,38 @@ class sx_tb_test_mode_admission extends sx_tb_mode_test;
                      "client 1 has %0d decimated channels in phase 0", leaving.size()));
     env.timed_disable(leaving[0]);
     env.timed_disable(leaving[1]);
-    sx_tb_log::check("rebalance planned", env.moves == 1, $sformatf(
-                     "the model plans %0d moves", env.moves));
+    sx_tb_log::check("rebalance planned", env.admission.balance[1] == BalanceWait, $sformatf(
+                     "client 1 rebalancer in state %s", env.admission.balance[1].name()));
 
     // The channel chosen for the move leaves before its switch, so the
     // rebalancer drops the move and plans another from the fullest phase
-    foreach (one[k]) if (one[k].move_block.size() > 0 && one[k].disable_block < 0) mover = one[k];
+    foreach (one[k]) begin
+      if (one[k].abs == env.admission.move[1].chan && one[k].disable_block < 0) mover = one[k];
+    end
     sx_tb_log::check("rebalance planned", mover != null, "no channel of client 1 is moving");
     if (mover != null) env.timed_disable(mover);
-    sx_tb_log::check("rebalance planned again", env.moves == 2, $sformatf(
-                     "the model plans %0d moves", env.moves));
+    sx_tb_log::check("rebalance planned again",
+                     env.admission.balance[1] == BalanceWait &&
+                     mover != null && env.admission.move[1].chan != mover.abs,
+                     $sformatf(
+                     "client 1 rebalancer in state %s for channel %0d",
+                     env.admission.balance[1].name(),
+                     env.admission.move[1].chan
+                     ));
 
     // While the move runs: busy before over quota, both held units in COST,
     // and client 0 going ahead
-    busy_enable(one[10]);
-    busy_enable(one[11]);
+    scored_enable(one[10]);
+    scored_enable(one[11]);
     check_cost(1, 2);
     restart(zero[5]);
     scored_enable(zero[5]);
     scored_enable(zero[6]);
     scored_enable(zero[7]);
     scored_enable(zero[0]);
-    sx_tb_log::check("bench rebalance timing", env.fe.block_now() < env.rebalance_done_block - 2,
-                     $sformatf(
-                     "the checks ran to block %0d, the move ends after block %0d",
-                     env.fe.block_now(),
-                     env.rebalance_done_block - 1
-                     ));
+    env.rebalance_sync(env.fe.index_now());
+    sx_tb_log::check("bench rebalance timing", env.admission.balancing(1'b1), $sformatf(
+                     "the checks ran to block %0d, after the move", env.fe.block_now()));
 
     // After the move the retry is scored by the model again
     env.wait_rebalance();

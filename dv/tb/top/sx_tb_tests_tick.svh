@@ -652,9 +652,11 @@ class sx_tb_test_tick_churn extends sx_tb_test_search;
       ch.setup_offset.push_back(offsets[k]);
       ch.setup_data.push_back(value);
     end
-    sx_tb_log::check("hand-over admission", env.admission.enable_chan(
-                     ch.abs, ch.mirror.cfg, ch.mirror.ctl) == AdmitAccepted, $sformatf(
-                     "%s enabled by the search, refused by the model", ch.name));
+    env.rebalance_sync(ch.enable_index);
+    sx_tb_log::check("hand-over admission", env.score_enable(
+                     ch, ch.enable_index, ch.enable_done_index, AdmitAccepted) == AdmitAccepted,
+                     $sformatf("%s enabled by the search, refused by the model", ch.name));
+    void'(env.admission.enable_chan(ch.abs, ch.mirror.cfg, ch.mirror.ctl));
     ch.gen = env.admission.gen[ch.abs];
     sx_tb_log::check("hand-over generation", state[5:2] == ch.gen, $sformatf(
                      "%s STATE 0x%02h, model generation %0d", ch.name, state[7:0], ch.gen));

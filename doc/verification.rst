@@ -11,6 +11,62 @@ Doppler-rate ramps, noise at a set C/N0, a 15 MHz band limit and 4-bit
 quantization. Every test runs under Verilator with assertions on and from a
 random initial state (``+verilator+rand+reset+2``), on a fixed seed.
 
+Admission and rebalancing
+-------------------------
+
+The model's rebalancer follows :doc:`scheduler` step by step. A decimated
+disable holds its quarter unit in the owner's cost and plans, and a plan
+either releases the held units, when the owner's phases are within one, or
+picks one channel to move. The move switches at the start of the next round
+of its old phase, the channel's next visit is short, and once that visit has
+written back the rebalancer plans again. Every enable of the client is busy
+from the disable until the release. The model cannot see rounds or
+writebacks, so each bench tells it when they happen.
+
+The top-level bench steps the model by blocks. A round starts when its block
+is posted. The bench takes a round as not started before its block's last
+sample has reached the front-end port and as surely started 16 samples
+later, a margin for the FIFO crossing. Within the scheduler's budget every
+visit of a round has written back before the next block is posted, so a
+short visit has surely written back once the next round has surely started.
+An enable is decided somewhere between the start of its CH_ENABLE write and
+the read of ADMIT_STATUS. When the round of a short visit may have started
+by the end of that time and the next round had surely not started at its
+beginning, the plan after the writeback can fall on either side of the
+decision. Only there the bench takes busy or the answer after the plan (for
+the other client, over total or the answer after the release), and it
+adopts the release when the answer shows it. Every other enable must give
+exactly the model's answer. Retries of a busy enable wait for sample 32 of a
+block, so at most one of them per move falls in this span.
+
+The ``sched`` bench sees the scheduler's visits and writebacks. It switches
+the model's move at the channel's last visit in the old phase once the short
+visit shows, and requires the switch at the first round of the old phase
+posted more than 10 cycles after the plan. A release lands within the four
+planning cycles and the registered compare of the disable or writeback that
+starts it (5 cycles), and an enable is decided in one cycle between its
+acceptance and its response. An enable whose acceptance falls before the end
+of that span may see busy (or over total for the other client), and every
+other enable is compared exactly. A disable of the moving channel keeps the
+move when the short visit shows within 8 cycles of the disable's response,
+because the visit was then issued first.
+
+Each run prints how many enable decisions it compared, how many were busy
+for any reason, and how many fell in these spans. The figures below come
+from the tests as ``make test`` runs them:
+
+==============  =========  =====  =========  ==============
+test            decisions  busy   in a span  busy in a span
+==============  =========  =====  =========  ==============
+sched_unit      14,317     8,826  165        49
+sched_unit_s2   13,725     8,155  204        45
+churn           160        32     6          4
+mode_admission  28         3      0          0
+sys_tick_churn  12         0      0          0
+full_load       118        0      0          0
+sys_isolation   46         0      0          0
+==============  =========  =====  =========  ==============
+
 Testbenches
 -----------
 
@@ -109,7 +165,9 @@ ring_window            a client cannot point its ring into the other's memory wi
 full_load              exactly 94 units of full-rate and decimated channels of both
                        clients, latency of every dump against its target
 churn                  bulk decimated disables and full-rate enables by one client
-                       while the other tracks at full quota, latency on every dump
+                       while the other tracks at full quota, moves one at a time
+                       with disables during a move, every enable answer against
+                       the model's rebalancer, latency on every dump
 trk_pullin             BOC(1,1), CBOC and TMBOC pilots and a BPSK(1) channel pull
                        in from code and Doppler errors in closed loop and stay
                        locked through Doppler-rate ramps, never on a side peak
@@ -299,10 +357,9 @@ may arrive.
 
 ``mode_admission`` never sees over total. It cannot be reached at the top
 level, because the lock needs the quotas to add up to 376 quarter units or
-less and the quota is checked first. While a client rebalances, the model
-knows nothing of the move, so the busy answers and the held unit in COST are
-checked against the rules of :doc:`scheduler`, and the retry after the move
-is scored by the model again.
+less and the quota is checked first. The busy answers while client 1
+rebalances, the dropped and replanned move, and the held units in COST all
+come from the model's rebalancer.
 
 ``mode_live_fields`` and ``mode_slew_once`` also show that the prediction
 changes when a write is moved to the next visit, or when a slew is applied

@@ -1170,6 +1170,29 @@ package sx_ref_pkg;
       plan(client);
     endfunction
 
+    // Moves the client's rebalancer will make from its present state, in
+    // order, when no enable or disable comes between them. The model itself
+    // is left as it is.
+    function void rebalance(bit client, ref sx_ref_move_t moves[$]);
+      sx_ref_admission trial;
+      longint b;
+      trial = new this;
+      moves.delete();
+      b = last_round;
+      while (trial.balancing(
+          client
+      ) && moves.size() < NumChannels) begin
+        b++;
+        if (trial.balance[client] == BalanceShort && trial.move[client].short_block < b) begin
+          trial.short_done(client);
+        end
+        if (trial.balance[client] == BalanceWait && int'(b % 4) == trial.move[client].from) begin
+          trial.switch_move(client, b);
+          moves.push_back(trial.move[client]);
+        end
+      end
+    endfunction
+
     // Rounds up to block b started in order, each short visit written back
     // before the next round starts and issued in its own round. Within the
     // budget of the scheduler page every visit of a round has written back

@@ -112,6 +112,10 @@ scheduler did:
 | `short_done(client)` | the short visit has written back, so the rebalancer plans again |
 | `advance(b)` | rounds up to `b` in order, with each short visit issued in its round and written back before the next round starts |
 
+`rebalance(client, moves)` gives the moves that the client's rebalancer will
+make from its present state, in order, if no enable or disable comes in
+between, and leaves the model as it is.
+
 A disable of the mover before its short visit was issued drops the move and
 plans again. Every move that switched is appended to `log` with its switch
 round and the round of its short visit (`short_block`, the switch round plus

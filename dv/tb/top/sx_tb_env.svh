@@ -61,6 +61,7 @@ class sx_tb_env;
   int enable_busy;
   int moves;
   int moves_taken;
+  int disables_during_move;
   int admit_decisions;
   int admit_decisions_open;
   int admit_busy;
@@ -516,6 +517,7 @@ class sx_tb_env;
                        "bench timing: %s disabled in the round of its short visit", ch.name));
     end
     planned = admission.planned[ch.client];
+    if (ch.decim && admission.balancing(1'(ch.client))) disables_during_move++;
     expect_status = admission.disable_chan(ch.abs);
     ch.disable_index = fe.index_now();
     ch.disable_cycle = ctl.core_cycles;
@@ -530,13 +532,16 @@ class sx_tb_env;
     ch.disable_block = block;
     ch.mirror.disabled();
     if (admission.planned[ch.client] != planned) begin
+      sx_ref_move_t ahead[$];
+      admission.rebalance(1'(ch.client), ahead);
       sx_tb_log::info($sformatf(
-                      "client %0d plans to move channel %0d from phase %0d to %0d in block %0d",
+                      "client %0d plans to move channel %0d from phase %0d to %0d in block %0d, %0d moves ahead",
                       ch.client,
                       admission.move[ch.client].chan,
                       admission.move[ch.client].from,
                       admission.move[ch.client].to,
-                      block
+                      block,
+                      ahead.size()
                       ));
     end
   endtask

@@ -1112,6 +1112,9 @@ class sx_tb_test_churn extends sx_tb_test;
                      moved_short
                      ));
     ok &= moved >= 1 && moved_spans == 0 && moved_short == moved;
+    sx_tb_log::check("disables during a move", env.disables_during_move >= 2, $sformatf(
+                     "%0d disables while client 0 rebalanced", env.disables_during_move));
+    ok &= env.disables_during_move >= 2;
     foreach (counts[p]) begin
       sx_tb_log::check("phases balanced", counts[p] == 2, $sformatf(
                        "client 0 phase %0d holds %0d decimated channels", p, counts[p]));

@@ -340,7 +340,14 @@ offset   name        kind        fields
 
 Control registers are live. Software writes FREQ_LO before FREQ_HI, because
 the engine loads the whole frequency word when it sees the new carrier
-command. Code base words are relative to the client's code partition. A write
+command. While a channel is enabled with LOOP[0] set, the loop engine owns
+its control registers, and a host write to any of them gets SLVERR and changes
+nothing. While the channel is disabled or draining, the host owns them
+whatever LOOP says, so software can prepare a closed-loop channel's
+frequency, rate and code rate before enabling it. The loop engine's own
+writes to a disabled or draining channel are dropped, so a loop update of
+the previous satellite never overwrites what the host or a search hand-over
+wrote (see :doc:`scheduler`). Code base words are relative to the client's code partition. A write
 of PRIM, DATA or SEC whose code does not lie wholly inside the partition gets
 SLVERR. For PRIM that means ``base + ceil(L / 32)`` must not exceed
 ALLOC_CODE, for SEC ``base + ceil(Ls / 32)``, and for DATA ``base`` must be
@@ -587,7 +594,7 @@ bits        field
 14          the job captured a new snapshot
 22:16       hand-over channel, relative to the client
 26:24       outcome (``admit_e``) of the refused hand-over step, 0 when none was refused
-31:28       refused or first step not issued (0 to 14), 15 when the hand-over completed or was not attempted
+31:27       refused or first step not issued (0 to 17), 31 when the hand-over completed or was not attempted
 63:32       grid peak
 111:64      grid sum
 138:128     peak phase index

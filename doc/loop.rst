@@ -63,6 +63,44 @@ where the engine is. In open loop the frequency integrator is reloaded from
 ``carr_freq`` at every interval and the third-order integrator is cleared, so
 closing the loop later starts without a jump.
 
+Seeding at an enable
+~~~~~~~~~~~~~~~~~~~~
+
+An enable changes the channel's generation, so the first interval of the new
+satellite always seeds, whether it is valid or not. The engine's first visit
+loads its frequency from FREQ_LO and FREQ_HI as written before the enable,
+and each visit adds RATE, so the interval's ``carr_freq`` is the written
+frequency plus RATE times the blocks visited. A search hand-over writes RATE =
+0 (see :doc:`search`), so there the seed is exactly the handed-over carrier
+word ``F``. The seeded state is:
+
+==========================  ===================================================
+state                       value after the seed
+==========================  ===================================================
+frequency integrator ``v``  ``carr_freq`` of the interval, fraction zero
+third-order ``a``           0
+lock filters                the interval's ``|I|`` and ``|Q|``, 0 if it is invalid
+intervals out of lock       0
+C/N0 sums and estimate      0, estimate not valid
+record count                0 before the interval is counted
+==========================  ===================================================
+
+In closed loop a valid first interval then runs the filters from this state
+as any other, with ``d = 0`` because ``freq_valid`` is clear on a first
+interval, and sends its three writes. These are the first words the loop
+owns, and the scheduler takes them because the channel is now enabled. An
+invalid first interval (for example after a late enable that the engine
+advanced as a span) only seeds, and the next valid interval runs from the
+seeded ``v``. So a detection handed over to a closed-loop channel pulls in
+from the search's estimate with no step through open loop, and the first
+commanded frequency is ``F + c_op p + c_vp p`` (plus ``c_ap p`` in third
+order) of the first valid interval.
+
+Loop updates still in the queue for the channel's previous satellite carry
+the old generation. Any of their writes that reach the scheduler before the
+enable are dropped because the channel is disabled, and any later ones
+because the generation is stale, so they never touch the new words.
+
 An invalid interval leaves the filters, the lock detector, the loss-of-lock
 count and the C/N0 sums unchanged and sends no commands. It still counts
 towards the record period, and a tracking record that falls on it carries the
@@ -231,8 +269,8 @@ order      word         data
 The FREQ_HI write sets the engine's carrier pending bit, so the frequency is
 written low word first. The engine does not wait for the responses. A
 response with ``AdmitStale`` means the scheduler dropped the write because the
-generation is stale or the channel is no longer in closed loop, and nothing
-needs to be done about it.
+generation is stale, the channel is disabled or draining, or it is no longer
+in closed loop, and nothing needs to be done about it.
 
 Records
 -------

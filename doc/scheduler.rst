@@ -246,17 +246,49 @@ These checks come before the rules of any command, in this order:
    stale generation, is dropped with stale (search configuration writes and
    enables carry no generation).
 
-A control write (FREQ_LO, FREQ_HI, RATE, CODE_RATE or SLEW) is then dropped
-with stale when its source does not own the channel's control words in the
-channel's loop mode at the time the write executes. The loop owns them when
-LOOP[0] is set (closed loop), and the host and the search own them otherwise.
-A loop update that was queued before the host switched the channel to open
-loop is therefore dropped, and a host write cannot disturb a closed loop.
-
 A register command that names a word of the other store (a control word in a
 configuration write, for example), a word without storage or an unknown
 operation is refused. The ports never send these, but the scheduler does not
 rely on it.
+
+Control words
+~~~~~~~~~~~~~
+
+The control words (FREQ_LO, FREQ_HI, RATE, CODE_RATE and SLEW) have one owner
+at a time. The loop owns them while the channel is enabled and LOOP[0] is set,
+and the host and the search own them otherwise. A control write from a source
+that does not own the words is dropped with stale. It changes no word and sets
+no pending bit. The executor decides this when the write executes, from the
+channel's enable bit and the LOOP[0] mask, after the owner, generation, word
+and reserved-bit checks:
+
+=========  =======  ==========  =====================
+channel    LOOP[0]  loop write  host or search write
+=========  =======  ==========  =====================
+enabled    1        taken       stale
+enabled    0        stale       taken
+draining   0 or 1   stale       taken
+disabled   0 or 1   stale       taken
+=========  =======  ==========  =====================
+
+The host and the search may therefore prepare the control words of a disabled
+closed-loop channel, RATE included, and the enable hands them to the loop. A
+loop update that was queued before the host switched the channel to open loop
+is dropped, and a host write cannot disturb a running closed loop.
+
+The loop's writes to a disabled or draining channel are dropped as well. The
+generation changes only at an enable, so a loop update queued before a disable
+still carries the current generation and would otherwise land in the words
+that the next enable loads for a new satellite. For example, channel 12 is
+disabled while its last interval is still in the discriminator. Its three loop
+writes reach the executor after the disable and are answered stale, a search
+hand-over then writes the new satellite's words, and the first visit after the
+enable loads exactly those.
+
+Only the executor changes the enable bit and LOOP[0], and it runs one command
+at a time, so the outcome of a control write depends only on the order in
+which the commands execute. A draining channel counts as disabled here, so the
+writeback that ends the drain does not change an outcome.
 
 Measurement ticks
 -----------------

@@ -225,31 +225,52 @@ unknown and written as zero. The products use one shift-and-add multiplier
 The commands go out one at a time on lane 2, each waiting for its response.
 They carry ``src = SrcSearch``, the job's client, the global channel and the
 channel's generation from step 0. The scheduler checks that generation on
-the search lane's control writes only, and it drops a search control write to
-a channel whose LOOP word selects closed loop, because the host owns the
-control words of an open-loop channel and the search lane counts as the host.
+the search lane's control writes only. The search owns the control words of
+a disabled channel like the host, whatever its LOOP word says (see
+:doc:`scheduler`), so a channel is handed over the same way in open and in
+closed loop.
 
-======  ======================  ==========================================
+======  ======================  ==================================================
 step    command                 data
-======  ======================  ==========================================
+======  ======================  ==================================================
 0       ``OpStateRead``         STATE, for the generation in bits 5:2
 1-4     ``OpCfgRead``           INIT_CODE, INIT_FRAC, INIT_CARR, START
-5-7     ``OpCtlRead``           FREQ_LO, FREQ_HI, CODE_RATE
-8-11    ``OpCfgWrite``          INIT_CODE (chip, secondary 0), INIT_FRAC, INIT_CARR = 0, START = B
-12-14   ``OpCtlWrite``          FREQ_LO = F[31:0], FREQ_HI = F[47:32], CODE_RATE = C'
-15      ``OpEnable``            none
-======  ======================  ==========================================
+5-8     ``OpCtlRead``           FREQ_LO, FREQ_HI, RATE, CODE_RATE
+9-12    ``OpCfgWrite``          INIT_CODE (chip, secondary 0), INIT_FRAC, INIT_CARR = 0, START = B
+13-16   ``OpCtlWrite``          FREQ_LO = F[31:0], FREQ_HI = F[47:32], RATE = 0, CODE_RATE = C'
+17      ``OpEnable``            none
+======  ======================  ==================================================
+
+RATE is cleared because a ramp left over from the channel's last use in open
+loop would otherwise be added to the new satellite's frequency at every
+visit. The enable sets both pending bits, and the first visit rebuilds the
+NCO state from these words (see :doc:`engine`): carrier phase 0, frequency
+``F``, code phase ``X`` in 2^-32 chip with secondary index 0 and epoch count 0,
+and block ``B`` as the first block. The rate stays zero and the code rate is
+``C'`` until another owner writes them. The SLEW word is left as it was, and
+the first visit does not apply it. In closed loop the loop takes over from
+these words at the first interval (see :doc:`loop`), so a detection pulls in
+without going through open loop.
 
 The first response other than ``accepted`` ends the sequence. Every word
-written so far is then written back with the value read in steps 1 to 7,
+written so far is then written back with the value read in steps 1 to 8,
 newest first, and the undo responses are not checked. So a refused write or
 enable leaves the channel's words as they were and the channel disabled. The
-record gives the refused step and its status. For example, a channel that is
-already enabled refuses step 8 with ``busy`` and nothing is written, a
-closed-loop channel refuses step 12 with ``stale`` and four undo writes
-follow, and an enable over quota (step 15) is followed by seven undo writes.
-Software that wants a handed-over channel in closed loop therefore leaves it
-in open loop for the hand-over and switches LOOP afterwards.
+record gives the refused step and its status.
+
+======================================  ====  ================  ===========
+case                                    step  outcome           undo writes
+======================================  ====  ================  ===========
+channel enabled or draining             9     3 (busy)          0
+generation changed after step 0         13    6 (stale)         4
+enable over quota                       17    1 (over quota)    8
+enable over the total                   17    2 (over total)    8
+configuration outside the limits        17    5 (refused)       8
+======================================  ====  ================  ===========
+
+The generation changes after step 0 only when the host enables the channel
+in between. The host's own enable and disable of that channel meet the
+hand-over's commands in the order the executor runs them.
 
 Result record
 -------------
@@ -272,7 +293,7 @@ bits        field
 14          the job captured a new snapshot
 22:16       hand-over channel, relative to the client
 26:24       outcome (``admit_e``) of the refused step, 0 when none was refused
-31:27       refused or first step not issued (0 to 15), 31 when the hand-over completed or was not attempted
+31:27       refused or first step not issued (0 to 17), 31 when the hand-over completed or was not attempted
 63:32       grid peak
 111:64      grid sum
 138:128     peak phase index

@@ -334,7 +334,9 @@ scheduler's lane 2, and checks:
   and the interpolation formula above, within 0.1 Hz;
 * the projected start block, code rate (2 units), carrier word (16 units)
   and code phase (1e-5 chip) against a real-valued calculation, and the
-  command sequence, the undo writes and the channel words left behind;
+  command sequence, the undo writes and the channel words left behind,
+  with hand-overs into closed-loop channels accepted and, by a host enable
+  and disable modelled after the state read, stale control writes undone;
 * cancels of queued jobs, of the running job and during the FFT (the stage
   stops within 64 cycles), and a cut snapshot that clears the tag.
 
@@ -348,11 +350,11 @@ job from idle, so a debt that was not paid off shows as a late start. Results wi
 =============================================  ===========  ============
 measure                                        result       target
 =============================================  ===========  ============
-client 1 share of cost, weights 1:1            0.496        0.5 +- 5%
-client 1 share of cost, weights 3:1            0.254        0.25 +- 5%
-client 1 share, 1:1, steps 255 and 1           0.502        0.5 +- 5%
-worst start delay of an idle client's job      19,109       30,148 cycles
-worst fine-frequency error                     0.021 Hz     0.1 Hz
+client 1 share of cost, weights 1:1            0.500        0.5 +- 5%
+client 1 share of cost, weights 3:1            0.258        0.25 +- 5%
+client 1 share, 1:1, steps 255 and 1           0.500        0.5 +- 5%
+worst start delay of an idle client's job      16,739       30,148 cycles
+worst fine-frequency error                     0.018 Hz     0.1 Hz
 =============================================  ===========  ============
 
 The latency bound is one maximal job at the stand-in's pace (26,148 cycles)

@@ -1,8 +1,8 @@
 // Command executor of the scheduler. It runs one command from the lanes at a
 // time to its response: register reads, register writes as a read, merge and
 // write of one context word, state reads, disables, and enables with their
-// limit check, divisibility test and admission against the quotas. Control
-// writes from a source that does not own the channel's loop mode are dropped.
+// limit check, divisibility test and admission against the quotas. The loop
+// owns the control words of an enabled closed-loop channel, the host otherwise.
 
 `include "sx_assert.svh"
 
@@ -168,7 +168,7 @@ module sx_sched_cmd
   assign bad_owner = op_q.client != owner;
   assign stale = op_q.gen != chan_gen && (op_lane_q == LaneW'(SrcLoop) ||
       (op_lane_q == LaneW'(SrcSearch) && op_q.op == OpCtlWrite));
-  assign wrong_mode = (op_lane_q == LaneW'(SrcLoop)) != closed_q[chan];
+  assign wrong_mode = (op_lane_q == LaneW'(SrcLoop)) != (chan_enabled && closed_q[chan]);
   assign word_matches = reg_stored(
       word
   ) && reg_is_cfg(
@@ -505,7 +505,7 @@ module sx_sched_cmd
   `SX_ASSERT(EnableWhenLocked, enable_commit |-> locked_i)
   `SX_ASSERT(
       ControlWriteOwned,
-      state_q == ExecWrite && op_q.op == OpCtlWrite |-> (op_lane_q == LaneW'(SrcLoop)) == closed_q[chan])
+      state_q == ExecWrite && op_q.op == OpCtlWrite |-> (op_lane_q == LaneW'(SrcLoop)) == (enabled[chan] && closed_q[chan]))
   `SX_ASSERT(WriteFollowsMerge, state_q == ExecMerge |=> state_q == ExecWrite)
   `SX_ASSERT_KNOWN(ResponseKnown, rsp_valid_o)
 

@@ -2,9 +2,10 @@
 // phase and carrier to a start block a fixed margin ahead of the sample
 // counter, with one iterative multiplier and one iterative divider for the
 // modulo. Then lane 2 of the command port reads the channel's generation,
-// which its control writes must carry, saves the seven channel words, writes
-// the projected ones and enables the channel. A refused write or enable puts
-// the saved words back, so a refusal leaves the channel as it was.
+// which its control writes must carry, saves the eight channel words, writes
+// the projected ones with a zero rate and enables the channel. A refused write
+// or enable puts the saved words back, so a refusal leaves the channel as it
+// was.
 
 `include "sx_assert.svh"
 
@@ -195,7 +196,8 @@ module sx_search_handover
     new_words[3] = block_q;
     new_words[4] = carr_freq_q[31:0];
     new_words[5] = {16'b0, carr_freq_q[CarrFreqW-1:32]};
-    new_words[6] = code_rate_q;
+    new_words[6] = '0;
+    new_words[7] = code_rate_q;
   end
 
   always_comb begin
@@ -215,6 +217,7 @@ module sx_search_handover
       3'd3: word = RegStart;
       3'd4: word = RegFreqLo;
       3'd5: word = RegFreqHi;
+      3'd6: word = RegRate;
       default: word = RegCodeRate;
     endcase
   end

@@ -57,7 +57,7 @@ package sx_search_pkg;
 
   // Hand-over command steps: read the channel state for its generation, save
   // the seven words, write them, enable
-  localparam int unsigned HandoverWords = 7;
+  localparam int unsigned HandoverWords = 8;
   localparam int unsigned StepW = 5;
   localparam logic [StepW-1:0] StepRead = StepW'(1);
   localparam logic [StepW-1:0] StepWrite = StepW'(1 + HandoverWords);

@@ -112,6 +112,8 @@ module tb_search;
   real fine_worst;
   int handovers_checked;
   int refusals_checked;
+  int closed_checked;
+  int stale_checked;
   int cancels_checked;
   longint latency_max;
   longint latency_bound;
@@ -119,7 +121,7 @@ module tb_search;
   longint latency_submit;
   logic [15:0] next_id;
 
-  // Lane model: seven words and an enable bit per channel
+  // Lane model: eight words and an enable bit per channel
   logic [31:0] lane_regs[NumChannels][HandoverWords];
   logic lane_enabled[NumChannels];
   logic lane_closed[NumChannels];
@@ -169,7 +171,8 @@ module tb_search;
       RegStart: return 3;
       RegFreqLo: return 4;
       RegFreqHi: return 5;
-      RegCodeRate: return 6;
+      RegRate: return 6;
+      RegCodeRate: return 7;
       default: return -1;
     endcase
   endfunction
@@ -204,6 +207,11 @@ module tb_search;
           OpStateRead: begin
             check(c.word == RegState, "state read of another word");
             data = {26'b0, lane_gen[c.chan], 1'b0, lane_enabled[c.chan]};
+            // Now and then the host enables and disables the channel right
+            // after the state read, so the first control write is stale
+            if (!lane_enabled[c.chan] && $urandom_range(0, 3) == 0) begin
+              lane_gen[c.chan] = lane_gen[c.chan] + 1'b1;
+            end
           end
           OpCfgRead, OpCtlRead: begin
             check(w >= 0, "read of a word the hand-over does not use");
@@ -213,10 +221,12 @@ module tb_search;
           OpCfgWrite, OpCtlWrite: begin
             check(w >= 0, "write of a word the hand-over does not use");
             check((w < 4) == (c.op == OpCfgWrite), "write with the wrong bank");
-            // The scheduler checks the search lane's generation and loop
-            // mode on control writes only
+            // The scheduler checks the search lane's generation on control
+            // writes only, and the loop owns the control words of an enabled
+            // closed-loop channel
             if (lane_enabled[c.chan] && w < 4) status = AdmitBusy;
-            else if (w >= 4 && (c.gen != lane_gen[c.chan] || lane_closed[c.chan]))
+            else if (w >= 4 && (c.gen != lane_gen[c.chan] ||
+                                (lane_enabled[c.chan] && lane_closed[c.chan])))
               status = AdmitStale;
             else lane_regs[c.chan][w] = c.data;
           end
@@ -528,7 +538,7 @@ module tb_search;
         fail($sformatf("projected code phase %f, expected %f", got, wrapped));
     end
 
-    // Command sequence: state, seven reads, seven writes, enable, undo on refusal
+    // Command sequence: state, eight reads, eight writes, enable, undo on refusal
     begin
       int step = 0;
       int refused = -1;
@@ -546,7 +556,7 @@ module tb_search;
                   ) == step - HandoverWords - 1, $sformatf(
                   "step %0d is not a write of word %0d", step, step - HandoverWords - 1));
           end else begin
-            check(e.cmd.op == OpEnable, "step 15 is not the enable");
+            check(e.cmd.op == OpEnable, "the last step is not the enable");
           end
           if (e.status != AdmitAccepted) refused = step;
           step++;
@@ -565,14 +575,16 @@ module tb_search;
       if (refused < 0) begin
         check(outcome == AdmitAccepted && stop_step == 31, "accepted hand-over reports a stop");
         check(lane_enabled[chan], "accepted hand-over left the channel disabled");
+        if (lane_closed[chan]) closed_checked++;
         check(
             lane_regs[chan][0] == {18'b0, chip} && lane_regs[chan][1] == frac &&
               lane_regs[chan][3] == start_block && lane_regs[chan][4] == d[447:416] &&
-              lane_regs[chan][5] == {16'b0, d[463:448]} && lane_regs[chan][6] == d[511:480] &&
-              lane_regs[chan][2] == 32'b0,
+              lane_regs[chan][5] == {16'b0, d[463:448]} && lane_regs[chan][6] == 32'b0 &&
+              lane_regs[chan][7] == d[511:480] && lane_regs[chan][2] == 32'b0,
             "channel words differ from the record");
       end else begin
         refusals_checked++;
+        if (lane_log[refused].status == AdmitStale) stale_checked++;
         check(stop_step == refused && outcome == lane_log[refused].status,
               "record does not name the refused step and its outcome");
         for (int w = 0; w < HandoverWords; w++) begin
@@ -934,11 +946,12 @@ module tb_search;
     victim_latency(12);
 
     $display("fine frequency: worst error %f Hz over %0d jobs", fine_worst, fine_checked);
-    $display("records %0d, fine %0d, hand-overs %0d (refused %0d), cancels %0d, checks %0d",
-             records_seen, fine_checked, handovers_checked, refusals_checked, cancels_checked,
-             checks);
+    $display(
+        "records %0d, fine %0d, hand-overs %0d (refused %0d, stale %0d, closed loop %0d), cancels %0d, checks %0d",
+        records_seen, fine_checked, handovers_checked, refusals_checked, stale_checked,
+        closed_checked, cancels_checked, checks);
     if (fine_checked == 0 || handovers_checked == 0 || refusals_checked == 0 ||
-        cancels_checked == 0)
+        stale_checked == 0 || closed_checked == 0 || cancels_checked == 0)
       fail("a feature went unchecked");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");

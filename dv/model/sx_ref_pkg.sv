@@ -802,8 +802,9 @@ package sx_ref_pkg;
     endfunction
 
     // Channel page write; 0 where the page answers SLVERR or the executor
-    // drops the write. The loop owns the control words in closed loop, and
-    // the host and the search own them otherwise.
+    // drops the write. The loop owns the control words while the channel is
+    // enabled in closed loop, and the host and the search own them otherwise,
+    // so a loop write to a disabled or draining channel is dropped.
     function bit write_reg(chan_reg_e word, bit [31:0] data, cmd_src_e src = SrcHost);
       bit structural;
       bit control;
@@ -811,7 +812,7 @@ package sx_ref_pkg;
                                 RegInitFrac, RegInitCarr, RegStart};
       control = word inside {RegFreqLo, RegFreqHi, RegRate, RegCodeRate, RegSlew};
       if (structural && is_enabled) return 1'b0;
-      if (control && (cfg.loop.closed != (src == SrcLoop))) return 1'b0;
+      if (control && (loop_owns() != (src == SrcLoop))) return 1'b0;
       case (word)
         RegMode: begin
           if (data[31:3] != 0) return 1'b0;
@@ -883,6 +884,16 @@ package sx_ref_pkg;
         default:     return 1'b0;
       endcase
       return 1'b1;
+    endfunction
+
+    // A loop update carries the generation of its interval
+    function bit loop_write(chan_reg_e word, bit [31:0] data, gen_t cmd_gen);
+      if (cmd_gen != gen) return 1'b0;
+      return write_reg(word, data, SrcLoop);
+    endfunction
+
+    function bit loop_owns();
+      return is_enabled && cfg.loop.closed;
     endfunction
 
     function void enabled(gen_t generation);
@@ -1070,6 +1081,121 @@ package sx_ref_pkg;
         phase_count[client][emptiest]++;
         moves.push_back(m);
       end
+    endfunction
+  endclass
+
+  // Search hand-over: the projection of a detection to the channel's start
+  // block and the command sequence that writes it into the channel
+  class sx_ref_handover;
+    localparam int StepFirstWrite = 9;
+    localparam int StepFirstCtl = 13;
+    localparam int StepEnable = 17;
+    localparam int StepDone = 31;
+
+    // Inputs from the result record and the job
+    longint doppler;
+    longint fine;
+    bit fine_valid;
+    longint center_hz;
+    longint job_rate;
+    longint code_len;
+    longint snap_start;
+    longint code_phase;
+    longint start_block;
+
+    // Projection
+    longint carr_word;
+    longint code_rate;
+    longint init_chip;
+    longint init_frac;
+
+    // Outcome of run()
+    int step;
+    admit_e outcome;
+    int undo_writes;
+
+    static function longint sign_of(longint x);
+      return x < 0 ? -1 : 1;
+    endfunction
+
+    static function longint magnitude(longint x);
+      return x < 0 ? -x : x;
+    endfunction
+
+    function void project();
+      longint f = doppler + (fine_valid ? fine : 0);
+      longint offset = f - 256 * center_hz;
+      longint r = sign_of(offset) * ((magnitude(offset) * 178667) >>> 24);
+      longint elapsed;
+      longint x;
+      longint period = code_len * Two32;
+      code_rate = job_rate + sign_of(r) * ((job_rate * magnitude(r)) >>> 32);
+      if (code_rate < 0) code_rate = 0;
+      if (code_rate > (64'd1 << 27) - 1) code_rate = (64'd1 << 27) - 1;
+      carr_word = sign_of(f) * ((magnitude(f) * 64'd1760938271) >>> 16);
+      elapsed = 256 * mod_pos(256 * start_block - snap_start, 64'd1 << 40) - 4 * code_phase;
+      x = ((magnitude(elapsed) * code_rate) >>> 8) % period;
+      if (elapsed < 0 && x != 0) x = period - x;
+      init_chip = x >>> 32;
+      init_frac = x & Mask32;
+    endfunction
+
+    // Page words in the order of steps 9 to 16
+    function void words(output chan_reg_e word[8], output bit [31:0] data[8]);
+      word = '{
+          RegInitCode,
+          RegInitFrac,
+          RegInitCarr,
+          RegStart,
+          RegFreqLo,
+          RegFreqHi,
+          RegRate,
+          RegCodeRate
+      };
+      data[0] = 32'(init_chip);
+      data[1] = 32'(init_frac);
+      data[2] = 32'h0;
+      data[3] = 32'(start_block);
+      data[4] = carr_word[31:0];
+      data[5] = {16'h0, carr_word[47:32]};
+      data[6] = 32'h0;
+      data[7] = 32'(code_rate);
+    endfunction
+
+    // Steps 9 to 17 on the channel and admission models. A refusal leaves
+    // the words as they were, and step and outcome name the refused step.
+    function void run(sx_ref_channel ch, sx_ref_admission adm);
+      chan_reg_e word[8];
+      bit [31:0] data[8];
+      cfg_t saved_cfg = ch.cfg;
+      ctl_t saved_ctl = ch.ctl;
+      words(word, data);
+      undo_writes = 0;
+      if (adm.enabled[ch.chan] || adm.draining[ch.chan]) begin
+        step = StepFirstWrite;
+        outcome = AdmitBusy;
+        return;
+      end
+      foreach (word[k]) begin
+        if (!ch.write_reg(word[k], data[k], SrcSearch)) begin
+          step = StepFirstWrite + k;
+          outcome = AdmitStale;
+          undo_writes = k;
+          ch.cfg = saved_cfg;
+          ch.ctl = saved_ctl;
+          return;
+        end
+      end
+      outcome = adm.enable_chan(ch.chan, ch.cfg, ch.ctl);
+      if (outcome != AdmitAccepted) begin
+        step = StepEnable;
+        undo_writes = 8;
+        ch.cfg = saved_cfg;
+        ch.ctl = saved_ctl;
+        return;
+      end
+      step = StepDone;
+      ch.enabled(adm.gen[ch.chan]);
     endfunction
   endclass
 

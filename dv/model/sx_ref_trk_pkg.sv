@@ -586,7 +586,9 @@ package sx_ref_trk_pkg;
       end
     endfunction
 
-    // Seed from the engine's running frequency in Hz and the first prompt
+    // Seed from the engine's running frequency in Hz and the first prompt. At
+    // an enable that frequency is the written FREQ plus RATE per visited
+    // block, and an invalid first interval seeds with zero prompts.
     function void seed(real engine_hz, real prompt_i, real prompt_q);
       v = engine_hz;
       a = 0.0;
@@ -610,6 +612,8 @@ package sx_ref_trk_pkg;
       freq = v + c_op * phase_err;
       code_rate = 4294967296.0 / 40.0 + (freq / 1540.0 + 4.0 * dll_bw * code_err) *
           4294967296.0 / 40.92e6;
+      if (code_rate < 0.0) code_rate = 0.0;
+      if (code_rate > 134217727.0) code_rate = 134217727.0;
       lock_i += ((prompt_i < 0.0 ? -prompt_i : prompt_i) - lock_i) / 16.0;
       lock_q += ((prompt_q < 0.0 ? -prompt_q : prompt_q) - lock_q) / 16.0;
       locked = lock_i > 1.5 * lock_q;

@@ -81,7 +81,8 @@ offset 152, and a decimated visit of blocks 320 to 323 at offset 920.
 
 | method | use |
 |---|---|
-| `bit write_reg(chan_reg_e word, bit [31:0] data, cmd_src_e src = SrcHost)` | channel page write; FREQ_HI and SLEW set their pending bits; 0 where the page answers SLVERR (field range, reserved bits, structural write while enabled, code outside `code_words_owned` when that is set) or the executor drops a control write of a source that does not own the control words in the channel's loop mode |
+| `bit write_reg(chan_reg_e word, bit [31:0] data, cmd_src_e src = SrcHost)` | channel page write; FREQ_HI and SLEW set their pending bits; 0 where the page answers SLVERR (field range, reserved bits, structural write while enabled, code outside `code_words_owned` when that is set) or the executor drops a control write of a source that does not own the control words (the loop owns them while the channel is enabled with LOOP[0] set, the host and the search otherwise) |
+| `bit loop_write(word, data, gen_t gen)` | a loop engine write, dropped also when its generation is not the channel's |
 | `enabled(gen_t gen)`, `disabled()` | enable sets the first-visit flag and both pending bits |
 | `visit_t make_visit(block, tick, tick_offset, short_group)` | the visit the scheduler would issue |
 | `sx_ref_result run(sx_ref_engine e, block, tick, tick_offset, short_group)` | visit, keep the new `nco`, clear the first-visit flag and both pending bits |
@@ -100,6 +101,17 @@ depends on the rounds, so a bench derives that from the block of the disable.
 The cost of a decimated channel is released at once, which matches the
 hardware once the rebalance has finished.
 
+### Search hand-over: `sx_ref_handover`
+
+Set the detection's inputs from the result record and the job (`doppler`,
+`fine`, `fine_valid`, `center_hz`, `job_rate`, `code_len`, `snap_start`,
+`code_phase`, `start_block`) and call `project()` for `carr_word`,
+`code_rate`, `init_chip` and `init_frac`. `words()` gives the eight words of
+steps 9 to 16, RATE = 0 among them. `run(channel, admission)` plays steps 9
+to 17 on the page model and the admission: `step` is 31 and the channel is
+enabled when the hand-over completes, and otherwise `step`, `outcome` and
+`undo_writes` name the refusal and the page is left as it was.
+
 ### Ideal path: `sx_ref_ideal`
 
 `code_phase(cfg, ctl, idx)` in chips and `carr_phase(cfg, ctl, idx)` in
@@ -115,7 +127,7 @@ The discriminator and loop engine, from `doc/disc.rst` and `doc/loop.rst`.
 | `sx_ref_shape` | `value(shape, tau)`: equations (2) to (4) of the correlator-array paper (CBOC with the plus sign); `replica(shape, tau)`: the shape against a BOC(1,1) replica; `pulse_corr(a, b, tau)`: exact correlation of two BOC(p,1) chip pulses |
 | `sx_ref_intake` | one channel's interval rules; `add(dump_t)` returns the finished `sx_ref_interval` (sums, flags, `first`, previous prompt and whether the frequency is valid) or null; `disabled()` for a falling enable |
 | `sx_ref_disc` | `fixed(...)`: every result field bit for bit, through `cordic(x, y, four_quadrant)`; `code(u, n, eps, tol)`: the double-precision estimate on exact envelopes, with every outcome that a comparison within `tol` admits; `phase` and `freq` in double precision |
-| `sx_ref_loop` | `configure(trk_cfg_t)`, `seed`, `update` in Hz and cycles, the lock detector and loss-of-lock count, and `settled_phase(rate)` under a Doppler-rate ramp |
+| `sx_ref_loop` | `configure(trk_cfg_t)`, `seed`, `update` in Hz and cycles, the lock detector and loss-of-lock count, and `settled_phase(rate)` under a Doppler-rate ramp; at an enable the seed is the interval's `carr_freq` (the written frequency plus RATE per visited block), with zero prompts for an invalid first interval |
 
 ### Signal: `sx_signal_pkg::sx_signal`
 

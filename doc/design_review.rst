@@ -220,9 +220,9 @@ marked *not yet written* belongs to a feature that is not built yet.
        loop update is queued, and the loop write lands afterwards.
      - serious
      - The executor drops a control write whose source does not own the
-       channel's control words in the loop mode in force when it executes,
-       with status stale.
-     - ``sched_unit`` (drops in both modes).
+       channel's control words when it executes, with status stale. The loop
+       owns them while the channel is enabled in closed loop.
+     - ``sched_unit`` (drops in both modes, and each ownership rule directed).
    * - 19
      - A ring of 16 records has 10 committed and 6 in flight. Judged on the
        committed pointer, 6 slots look free and the next burst overwrites an

@@ -30,7 +30,7 @@ bench             scope
 ``corr_prep``     the engine's preparation stage (span advance, commands, short
                   visits, windows)
 ``sched``         ``sx_sched``; the bench plays the engine and checks admission,
-                  rounds, pending bits, loop-mode drops, generations, moves
+                  rounds, pending bits, control-word ownership, generations, moves
                   with their short visits, read-modify-writes, and the tick
                   issue, skip, wait mask, tick visits, store and batches
 ``loop``          ``sx_loop`` around a simulated carrier and code; the bench plays

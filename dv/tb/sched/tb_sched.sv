@@ -262,15 +262,35 @@ module tb_sched;
     endcase
   endfunction
 
+  // A write applied to a channel page as the owner of its words, so only the
+  // page's range checks decide. Ownership is judged by the bench itself, and
+  // a control write leaves LOOP alone, so the page sees open loop for it.
+  function automatic bit page_write(sx_ref_channel page, chan_reg_e word, logic [31:0] data);
+    bit closed;
+    bit taken;
+    closed = page.cfg.loop.closed;
+    if (word inside {RegFreqLo, RegFreqHi, RegRate, RegCodeRate, RegSlew}) begin
+      page.cfg.loop.closed = 1'b0;
+      taken = page.write_reg(word, data, SrcHost);
+      page.cfg.loop.closed = closed;
+      return taken;
+    end
+    return page.write_reg(word, data, closed ? SrcLoop : SrcHost);
+  endfunction
+
   // Whether the port would pass this write on (the page's own range checks)
-  // The probe writes as the owner of the control words, so only the page's
-  // range checks decide.
   function automatic bit page_accepts(int c, chan_reg_e word, logic [31:0] data);
     sx_ref_channel probe;
     probe = new(c, adm.owner(c));
     probe.cfg = ch[c].cfg;
     probe.ctl = ch[c].ctl;
-    return probe.write_reg(word, data, ch[c].cfg.loop.closed ? SrcLoop : SrcHost);
+    return page_write(probe, word, data);
+  endfunction
+
+  // The loop owns the control words of an enabled closed-loop channel, and the
+  // host and the search own them otherwise
+  function automatic bit loop_owns(int c);
+    return adm.enabled[c] && ch[c].cfg.loop.closed;
   endfunction
 
   function automatic bit reserved_set(chan_reg_e word, logic [31:0] data);
@@ -585,22 +605,27 @@ module tb_sched;
           check(r.status == AdmitBusy, $sformatf(
                 "chan %0d: structural %s while busy got %s", c, k.word.name(), r.status.name()));
           count(adm.enabled[c] ? "busy_write_enabled" : "busy_write_draining");
-        end else if (k.op == OpCtlWrite && (sent.lane == 1) != ch[c].cfg.loop.closed) begin
+        end else if (k.op == OpCtlWrite && (sent.lane == 1) != loop_owns(c)) begin
           check(r.status == AdmitStale, $sformatf(
-                "chan %0d: %s from lane %0d in loop mode %0d got %s",
+                "chan %0d: %s from lane %0d, enabled %0d, loop mode %0d got %s",
                 c,
                 k.word.name(),
                 sent.lane,
+                adm.enabled[c],
                 ch[c].cfg.loop.closed,
                 r.status.name()
                 ));
-          count(sent.lane == 1 ? "control_dropped_open" : "control_dropped_closed");
+          if (sent.lane != 1) count("control_dropped_closed");
+          else if (adm.enabled[c]) count("control_dropped_open");
+          else if (state == EngineIn) count("loop_dropped_draining");
+          else if (state == EngineOut) count("loop_dropped_disabled");
         end else begin
           check(r.status == AdmitAccepted, $sformatf(
                 "chan %0d: write %s got %s", c, k.word.name(), r.status.name()));
+          if (k.op == OpCtlWrite && sent.lane != 1 && !adm.enabled[c] && ch[c].cfg.loop.closed)
+            count(sent.lane == 2 ? "search_write_disabled_closed" : "host_write_disabled_closed");
           if (r.status == AdmitAccepted) begin
-            check(ch[c].write_reg(k.word, k.data, cmd_src_e'(sent.lane)),
-                  "the page refuses a write the bench sent");
+            check(page_write(ch[c], k.word, k.data), "the page refuses a write the bench sent");
             push_snapshot(c, t);
             count(structural(k.word) ? "write_structural" : "write_live");
             if (adm.enabled[c] && !structural(k.word)) count("write_live_enabled");
@@ -1505,6 +1530,12 @@ module tb_sched;
     repeat (Defer + 2) @(posedge clk);
   endtask
 
+  task automatic wait_lanes_judged();
+    wait (todo[0].size() + todo[1].size() + todo[2].size() == 0 && outstanding[0].size() +
+          outstanding[1].size() + outstanding[2].size() == 0);
+    repeat (Defer + 2) @(posedge clk);
+  endtask
+
   function automatic void push_page(int c, bit decim);
     push_write(0, c, RegMode, {29'b0, decim, 2'b0});
     push_write(0, c, RegPrim, {2'b0, 14'd1022, 16'h0000});
@@ -1677,6 +1708,92 @@ module tb_sched;
     present_percent = 70;
   endtask
 
+  function automatic void push_control_reads(int c);
+    todo[0].push_back(make_cmd(0, OpCtlRead, c, RegFreqLo, '0));
+    todo[0].push_back(make_cmd(0, OpCtlRead, c, RegFreqHi, '0));
+    todo[0].push_back(make_cmd(0, OpCtlRead, c, RegRate, '0));
+    todo[0].push_back(make_cmd(0, OpCtlRead, c, RegCodeRate, '0));
+  endfunction
+
+  // Control-word ownership, one rule at a time. While the channel is disabled
+  // the host and the search write its control words whatever LOOP says and
+  // the loop's writes are dropped. Once it is enabled in closed loop the loop
+  // writes them and the host's writes are dropped. A loop write that meets a
+  // draining channel is dropped, and the reads show which words landed.
+  task automatic ownership_run();
+    part_t p;
+    int c;
+    longint since;
+    p = '0;
+    p.chan_split = 8'd64;
+    p.quota0 = 9'd100;
+    p.quota1 = 9'd100;
+    p.code_split = 16'd16384;
+    reset_with(p);
+    present_percent = 100;
+    ready_percent = 100;
+    wb_delay_max = 150;
+    @(posedge clk);
+    lock_now();
+    c = 70;
+    push_page(c, 1'b0);
+    push_write(0, c, RegLoop, 32'h1);
+    wait_lanes_judged();
+
+    // Disabled in closed loop: host and search taken, loop dropped
+    todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegFreqLo, 32'h1234_5678));
+    todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegRate, 32'h0000_0100));
+    wait_lanes_judged();
+    todo[2].push_back(make_cmd(2, OpCtlWrite, c, RegFreqHi, 32'h0000_0042));
+    todo[2].push_back(make_cmd(2, OpCtlWrite, c, RegRate, 32'h0000_0000));
+    wait_lanes_judged();
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqLo, 32'hDEAD_0001));
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegCodeRate, 32'h0040_0000));
+    wait_lanes_judged();
+    push_control_reads(c);
+    wait_lanes_judged();
+    check(
+        ch[c].ctl.carr_freq[31:0] == 32'h1234_5678 && ch[c].ctl.carr_freq[47:32] == 16'h0042 &&
+              ch[c].ctl.carr_rate == '0 && ch[c].ctl.code_rate == '0,
+        "ownership: words of the disabled closed-loop channel");
+
+    // Enabled in closed loop: host dropped, loop taken
+    todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
+    wait_lanes_judged();
+    next_block = 7000;
+    last_post_cycle = cycle;
+    post_gap = 300;
+    posting = 1'b1;
+    todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegFreqLo, 32'h0BAD_0BAD));
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqLo, 32'h0000_1111));
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqHi, 32'h0000_0007));
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegCodeRate, 32'h0066_0000));
+    wait_lanes_judged();
+    push_control_reads(c);
+    wait_lanes_judged();
+    check(
+        ch[c].ctl.carr_freq[31:0] == 32'h0000_1111 && ch[c].ctl.carr_freq[47:32] == 16'h0007 &&
+              ch[c].ctl.code_rate == 27'h066_0000,
+        "ownership: words of the enabled closed-loop channel");
+
+    // Disabled with its visit in the engine: the loop's update is dropped
+    for (int round = 0; round < 6; round++) begin
+      since = cycle;
+      while (vis_time[c].size() == 0 || vis_time[c][$] <= since) @(posedge clk);
+      todo[0].push_back(make_cmd(0, OpDisable, c, RegMode, '0));
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqLo, 32'(round)));
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqHi, 32'(round)));
+      todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegCodeRate, 32'(round + 1)));
+      wait_lanes_judged();
+      repeat (200) @(posedge clk);
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegCodeRate, 32'h0000_0077));
+      todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
+      wait_lanes_judged();
+    end
+    quiet_end();
+    present_percent = 70;
+  endtask
+
   task automatic random_run(int episode);
     part_t p;
     // Quotas above the total are refused by the lock, but they are the only
@@ -1750,6 +1867,7 @@ module tb_sched;
     pacing_run();
     churn_run();
     mode_switch_run();
+    ownership_run();
     tick_run(0);
     tick_run(1);
     for (int episode = 0; episode < num_episodes; episode++) begin
@@ -1770,6 +1888,10 @@ module tb_sched;
         "search_gen_ignored",
         "control_dropped_open",
         "control_dropped_closed",
+        "loop_dropped_disabled",
+        "loop_dropped_draining",
+        "host_write_disabled_closed",
+        "search_write_disabled_closed",
         "write_loop",
         "write_loop_lane",
         "visit_short",

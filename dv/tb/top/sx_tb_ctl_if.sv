@@ -5,6 +5,7 @@ interface sx_tb_ctl_if;
   logic    rst_n;
   logic    fe_rst_n;
   logic    core_run;
+  logic    hold_intake;
   longint  core_cycles;
   logic [1:0] irq;
 endinterface

@@ -20,4 +20,5 @@ package sx_tb_pkg;
   `include "sx_tb_tests_mode.svh"
   `include "sx_tb_tests_tick.svh"
   `include "sx_tb_tests_fair.svh"
+  `include "sx_tb_tests_release.svh"
 endpackage

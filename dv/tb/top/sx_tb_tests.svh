@@ -1186,6 +1186,7 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
       if (test == null) test = make_mode_test(name, vifs, seed);
       if (test == null) test = make_tick_test(name, vifs, seed);
       if (test == null) test = make_fair_test(name, vifs, seed);
+      if (test == null) test = make_release_test(name, vifs, seed);
       return test;
     end
   endcase

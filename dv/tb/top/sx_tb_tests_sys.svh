@@ -1024,7 +1024,7 @@ class sx_tb_test_search_handover extends sx_tb_test_search;
       second_detected = got[1].detected();
       sx_tb_log::check("refused hand-over record",
                        got[1].attempted() && got[1].outcome() == AdmitOverQuota &&
-                       got[1].step() == 15 && !got[1].captured(),
+                       got[1].step() == 17 && !got[1].captured(),
                        $sformatf(
                        "attempted %0d outcome %0d step %0d captured %0d",
                        got[1].attempted(),

@@ -123,6 +123,32 @@ module tb_top;
       .irq_o       (irq)
   );
 
+  // Loop engine intake held by a test. The flop behind in_ready_o also gates
+  // the loop queue's own push, so forcing it stops both sides of the handshake.
+  initial begin
+    ctl.hold_intake = 1'b0;
+    forever begin
+      @(posedge ctl.hold_intake);
+      force u_dut.u_loop.u_queue.ready_q = 1'b0;
+      @(negedge ctl.hold_intake);
+      release u_dut.u_loop.u_queue.ready_q;
+    end
+  end
+
+  // Commands and answers on the scheduler's three lanes
+  always @(posedge ctl.clk) begin
+    if (!ctl.rst_n) begin
+      sx_tb_cmd_log::reset();
+    end else begin
+      for (int lane = 0; lane < 3; lane++) begin
+        if (u_dut.rsp_valid[lane]) sx_tb_cmd_log::answer(lane, u_dut.rsp, ctl.core_cycles);
+        if (u_dut.cmd_valid[lane] && u_dut.cmd_ready[lane]) begin
+          sx_tb_cmd_log::issue(lane, u_dut.cmd[lane], ctl.core_cycles);
+        end
+      end
+    end
+  end
+
   // Test selection, result and watchdog
   initial begin
     sx_tb_vifs vifs;

@@ -310,6 +310,82 @@ twice, not at all or 1/16 chip off, so the comparison could not pass with
 such a fault. Raw dumps resolve the code phase only to about one channel
 sample.
 
+Hand-over into closed loop and lost intervals
+---------------------------------------------
+
+=======================  ========================================================
+test                     what it shows
+=======================  ========================================================
+rel_handover_closed      a fine-frequency detection handed over to a disabled
+                         closed-loop channel: the projection and every word the
+                         hand-over wrote (RATE = 0 among them) against the
+                         model, the first dumps bit-exact up to the loop's first
+                         write, every commanded word of every interval against
+                         the loop model seeded with the handed-over frequency,
+                         and the pull-in against the loop model
+rel_handover_ramp        the same into a channel whose last use was an open-loop
+                         rate ramp, with the ramp's RATE still in the page before
+                         the hand-over and 0 after it; the ramp's own dumps are
+                         compared bit-exactly as well
+rel_handover_late_loop   a closed-loop channel disabled while its loop update
+                         waits behind the held intake, then a hand-over to the
+                         same channel with the intake released at three points
+                         around the hand-over's writes: every late loop write is
+                         dropped and the new satellite's first dumps match the
+                         model
+rel_handover_refusals    a hand-over to an enabled channel (step 9, busy, nothing
+                         written) and one over quota into a disabled closed-loop
+                         channel (step 17, eight undo writes taken, every word
+                         and RATE as before)
+rel_lost_overrun         client 0's intervals lost while the loop engine's
+                         intake is held: LOST_INTERVALS, cause 10 and ``irq_o``,
+                         and the flag on the first tracking record after each
+                         run of losses, while client 1 keeps every interval and
+                         sees no count, cause or flag
+rel_lost_reenable        a channel disabled and enabled again while an interval
+                         of its old generation waits in the queue: no loss is
+                         counted, the queued interval gives no record, and no
+                         record of the new generation carries the flag
+=======================  ========================================================
+
+These tests watch the scheduler's command port through the connections of
+``sx_top``. A log in the testbench pairs every command of the three lanes
+with its answer, and since the executor runs one command at a time, the
+order of the answers is the order in which the commands took effect. The
+``own`` check replays that log through one model channel per channel and
+requires the model's answer for every control write of the host, the loop
+and the search: taken or stale, from the enable bit, LOOP[0] and the
+generation as :doc:`scheduler` defines them. The same log gives the cycle of
+each tenure's first loop write, so the bit-exact dump comparison of a
+closed-loop channel stops at the first round that could have seen it, and it
+counts the conditions each test needs (loop writes to a disabled channel,
+those that land between the hand-over's first control write and its enable,
+search writes to a closed-loop channel, undo writes).
+
+The intake is held by forcing the flop behind ``in_ready_o`` of ``sx_loop``
+from the testbench. That flop also gates the loop queue's own push, so both
+sides of the handshake stop. The expected losses come from the records, not
+from the hold's timing: with K = 1 every dump is an interval, and with K = 2
+every dump at an even epoch whose partner arrived. An interval without a
+tracking record up to the channel's last record is lost, and the count of
+such intervals over client 0's channels must equal its LOST_INTERVALS.
+
+The hand-over's expected words come from ``sx_ref_handover``, which projects
+the detection of the result record with the formulas of :doc:`search` and
+plays steps 9 to 17 on the page model. The loop check feeds the
+discriminator outputs of each tracking record to ``sx_ref_loop`` and compares
+the record's commanded frequency and code rate within the limits of the loop
+unit bench (0.002 Hz plus 1e-7 of the frequency, 3 LSB). Each capture takes
+8 ms of simulated time, so the closed-loop tests track the new satellite for
+about 2 ms after the start block. That is too short for the phase to settle
+from the arbitrary carrier phase that a hand-over starts with (the hand-over
+writes phase 0), so they compare the mean phase error of the last eight
+intervals with the loop model's trajectory from the measured start errors,
+within 0.04 cycle, and do not require the lock flag. The code error must
+stay within 0.05 chip of the model's decay and off the side peaks, and the
+start errors must lie within the 0.2 chip and 15 Hz that ``trk_pullin``
+starts from.
+
 Invariant checkers
 ------------------
 
@@ -517,6 +593,14 @@ tick. The scheduler issues a tick two cycles after the post of the block
 before the tick's block, and the ports do not show that post to the cycle, so
 a channel enabled within a few hundred cycles of it is accepted with a record
 or without one. No test pins down the exact cycle of the issue.
+
+LOST_INTERVALS saturates at 0xFFFF_FFFF, which no test reaches, so the
+saturation and the cause raised at it are not checked. The lost-interval
+tests provoke losses only by holding the loop engine's intake from the
+testbench, because the loop engine takes intervals far faster than the
+discriminator can finish them. The closed-loop hand-over tests run about 2 ms
+past the start block and show the phase following the loop model, not phase
+lock.
 
 Only the FIFO has a formal proof. ``make coverage`` is not part of CI, because
 it repeats every test with instrumented builds and would double the time of a

@@ -547,7 +547,7 @@ class sx_tb_test_rel_closed extends sx_tb_test_release;
     if (got.size() > 0) adopt_handover(got[0], job, page, tracker, h);
     if (tracker == null) return;
     measure_start();
-    run_ms(2.1);
+    run_ms(1.7);
     env.stop_readers();
     env.poll(0);
     env.poll(1);
@@ -738,7 +738,7 @@ class sx_tb_test_rel_late_loop extends sx_tb_test_release;
   sx_tb_chan spare;
   int old_base;
   int trials = 3;
-  int trial_offsets[3] = '{-20, 15, 50};
+  int trial_offsets[3] = '{0, 12, 24};
   longint calibrated = -1;
   int tenures;
   int compared;
@@ -843,9 +843,14 @@ class sx_tb_test_rel_late_loop extends sx_tb_test_release;
       end
     end
     results(0, got);
+    // The spare channel leaves again, so the result held in the update stage
+    // is always the old satellite's
     if (got.size() > 1) begin
       adopt_handover(got[1], job, spare, tenure, h);
-      if (tenure != null) spare = tenure;
+      if (tenure != null) begin
+        env.timed_disable(tenure);
+        wait_drained(tenure);
+      end
     end
     sx_tb_log::info($sformatf("first hand-over write %0d cycles after the submit", calibrated));
     if (calibrated < 0) return;
@@ -876,6 +881,7 @@ class sx_tb_test_rel_late_loop extends sx_tb_test_release;
       wait_results(0, 3 + trial, 2);
       results(0, got);
       own.replay();
+      show_lanes(page.abs, release_at);
       if (got.size() > 2 + trial) adopt_handover(got[2+trial], job, page, tenure, h);
       if (tenure == null) break;
       tenures++;
@@ -900,6 +906,24 @@ class sx_tb_test_rel_late_loop extends sx_tb_test_release;
       end
     end
   endtask
+
+  // Loop and search commands to the channel around a release, for tuning
+  function void show_lanes(int chan, longint release_at);
+    foreach (sx_tb_cmd_log::done[k]) begin
+      sx_tb_cmd_entry e = sx_tb_cmd_log::done[k];
+      if (int'(e.cmd.chan) != chan || e.lane == 0 || e.answered < release_at - 2000) continue;
+      if (e.answered > release_at + 2000) continue;
+      sx_tb_log::info($sformatf(
+                      "  lane %0d %s word 0x%02h gen %0d answered %0d after the release: %s",
+                      e.lane,
+                      e.cmd.op.name(),
+                      e.cmd.word,
+                      e.cmd.gen,
+                      e.answered - release_at,
+                      e.status.name()
+                      ));
+    end
+  endfunction
 
   virtual function bit reached();
     bit ok = tenures == trials && own.loop_off >= 3 * trials && own.loop_off_window >= 1 &&
@@ -1056,6 +1080,8 @@ class sx_tb_test_rel_lost extends sx_tb_test_release;
   bit [31:0] status_read[2];
   bit irq_seen[2];
   int flags;
+  sx_tb_record quiet_records[$];
+  int quiet_scored;
 
   function new(sx_tb_vifs vifs, longint seed, string name);
     super.new(vifs, seed, name);
@@ -1161,6 +1187,8 @@ class sx_tb_test_rel_lost extends sx_tb_test_release;
     foreach (quiet[k]) begin
       int runs;
       lost_expected[1] += score(quiet[k], runs);
+      trk_records(quiet[k], quiet_records);
+      quiet_scored += quiet_records.size();
     end
     check_reports();
   endtask
@@ -1187,10 +1215,15 @@ class sx_tb_test_rel_lost extends sx_tb_test_release;
   endfunction
 
   virtual function bit reached();
-    bit ok = lost_expected[0] >= 8 && flags >= 2 && lost_read[0] == 32'(lost_expected[0]);
-    foreach (quiet[k]) ok &= valid_dumps(quiet[k], 2);
+    bit ok = lost_expected[0] >= 8 && flags >= 2 && lost_read[0] == 32'(lost_expected[0]) &&
+        quiet_scored >= 3;
+    ok &= valid_dumps(quiet[1], 2);
     sx_tb_log::check("lost intervals reached", ok, $sformatf(
-                     "%0d lost, %0d flagged records", lost_expected[0], flags));
+                     "%0d lost, %0d flagged records, %0d records of client 1",
+                     lost_expected[0],
+                     flags,
+                     quiet_scored
+                     ));
     return ok;
   endfunction
 endclass

@@ -381,8 +381,10 @@ about 2 ms after the start block. That is too short for the phase to settle
 from the arbitrary carrier phase that a hand-over starts with (the hand-over
 writes phase 0), so they compare the mean phase error of the last eight
 intervals with the loop model's trajectory from the measured start errors,
-within 0.04 cycle, and do not require the lock flag. The code error must
-stay within 0.05 chip of the model's decay and off the side peaks, and the
+within 0.04 cycle, and do not require the lock flag. The code error, fitted to the tap envelopes of the last twelve 93-chip dumps
+(about the signal-to-noise ratio of the four 341-chip dumps that
+``trk_pullin`` fits), must stay within 0.05 chip of the model's decay and off
+the side peaks, and the
 start errors must lie within the 0.2 chip and 15 Hz that ``trk_pullin``
 starts from.
 

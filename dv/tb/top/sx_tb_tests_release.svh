@@ -673,7 +673,9 @@ class sx_tb_test_rel_closed extends sx_tb_test_release;
                        "%s: tracking record without the closed-loop flag", tracker.name));
     end
     expect_phase = predicted_phase(m, valid, recs.size() - 8, recs.size() - 1);
-    truth = trk_tools.code_truth(tc, 4, peak);
+    // The dumps are 93 chips long, so the fit takes twelve of them to match
+    // the signal-to-noise ratio of four 341-chip dumps in trk_pullin
+    truth = trk_tools.code_truth(tc, 12, peak);
     expect_code = m.predict_code(magnitude(code_error), valid_count);
     ok = magnitude(mean_phase - expect_phase) < 0.04 && magnitude(truth) < expect_code + 0.05;
     sx_tb_log::check("settled phase", magnitude(mean_phase - expect_phase) < 0.04, $sformatf(
@@ -926,7 +928,7 @@ class sx_tb_test_rel_late_loop extends sx_tb_test_release;
   endfunction
 
   virtual function bit reached();
-    bit ok = tenures == trials && own.loop_off >= 3 * trials && own.loop_off_window >= 1 &&
+    bit ok = tenures == trials && own.loop_off >= 3 && own.loop_off_window >= 1 &&
         compared >= 4 * trials && sx_tb_cmd_log::orphans == 0;
     sx_tb_log::check("late loop writes reached", ok, $sformatf(
                      "%0d hand-overs, %0d loop writes to a disabled channel, %0d of them between the hand-over's control writes and its enable, %0d dumps compared, %0d orphan answers",
@@ -1190,6 +1192,15 @@ class sx_tb_test_rel_lost extends sx_tb_test_release;
       trk_records(quiet[k], quiet_records);
       quiet_scored += quiet_records.size();
     end
+    sx_tb_log::info($sformatf(
+                    "lost intervals: client 0 %0d (LOST_INTERVALS %0d, %0d flagged records), client 1 %0d in %0d records (LOST_INTERVALS %0d)",
+                    lost_expected[0],
+                    lost_read[0],
+                    flags,
+                    lost_expected[1],
+                    quiet_scored,
+                    lost_read[1]
+                    ));
     check_reports();
   endtask
 

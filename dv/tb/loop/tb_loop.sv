@@ -399,7 +399,8 @@ module tb_loop;
   task automatic run_plant(string name, int unsigned chan, gen_t gen, bit third, bit fll,
                            int unsigned pll_code, int unsigned fll_code, int unsigned coh_k,
                            real f0, real df, real rate, real code0, int unsigned intervals,
-                           output real phase_out, output real freq_out, output real code_out);
+                           output real phase_out, output real freq_out, output real code_out,
+                           input bit lead_invalid = 1'b0);
     disc_out_t d;
     real t;
     real period;
@@ -418,6 +419,24 @@ module tb_loop;
     amplitude = 2.0 ** 20;
     period = real'(coh_k) * 1023.0 / ChipRate;
     t = 0.0;
+
+    // An invalid first interval, as after an enable that the engine had to
+    // advance across missed blocks, seeds the state and sends nothing
+    if (lead_invalid) begin
+      d = base_interval(chan, gen);
+      d.first = 1'b1;
+      d.invalid = 1'b1;
+      d.trk.coh_k = 5'(coh_k);
+      d.trk.loop.closed = 1'b1;
+      d.trk.loop.third = third;
+      d.trk.loop.fll = fll;
+      d.trk.loop_bw.pll_bw = 10'(pll_code);
+      d.trk.loop_bw.fll_bw = 10'(fll_code);
+      d.carr_freq = CarrFreqW'(longint'(f0 * WordPerHz));
+      send(d);
+      drain(4000);
+    end
+
     for (int unsigned k = 0; k < intervals; k++) begin
       f_true = f0 + df + rate * t;
       theta = theta + (f_true - f_nco) * period;
@@ -426,7 +445,7 @@ module tb_loop;
       t += period;
 
       d = base_interval(chan, gen);
-      d.first = k == 0;
+      d.first = k == 0 && !lead_invalid;
       d.epoch = 32'(k * coh_k);
       d.trk.coh_k = 5'(coh_k);
       d.trk.loop.closed = 1'b1;
@@ -648,6 +667,14 @@ module tb_loop;
               freq_error, code_error);
     check(magnitude(phase_error) < 0.002 && magnitude(freq_error) < 0.01,
           "restarted loop did not settle");
+
+    // Hand-over into closed loop: channel 70 still holds the third-order
+    // state of the ramp run, and the new satellite starts from the handed-over
+    // 2,200 Hz with an 8 Hz error behind an invalid first interval
+    run_plant("hand-over", 70, 4'd10, 1'b1, 1'b1, 144, 64, 4, 2200.0, 8.0, 0.0, 0.2, 300,
+              phase_error, freq_error, code_error, 1'b1);
+    check(magnitude(phase_error) < 0.01 && magnitude(freq_error) < 0.1 && magnitude(code_error
+          ) < 0.01, "handed-over loop did not pull in");
 
     // Update latency without a C/N0 estimate
     run_latency(40, 84);

@@ -1657,12 +1657,9 @@ module tb_sched;
     present_percent = 70;
   endtask
 
-  // Loop-mode switches with a loop-lane write in flight, both ways. A loop
-  // write that executes after the switch to open loop is dropped, and one
-  // that executes after the switch to closed loop is taken.
-  task automatic mode_switch_run();
+  // A locked partition with channel c configured for closed loop, disabled
+  task automatic closed_channel_setup(int c, int writeback_delay_max);
     part_t p;
-    int c;
     p = '0;
     p.chan_split = 8'd64;
     p.quota0 = 9'd100;
@@ -1671,18 +1668,30 @@ module tb_sched;
     reset_with(p);
     present_percent = 100;
     ready_percent = 100;
-    wb_delay_max = 20;
+    wb_delay_max = writeback_delay_max;
     @(posedge clk);
     lock_now();
-    c = 70;
     push_page(c, 1'b0);
     push_write(0, c, RegLoop, 32'h1);
-    todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
-    wait_judged();
-    next_block = 5000;
+  endtask
+
+  task automatic start_posting(int first_block);
+    next_block = first_block;
     last_post_cycle = cycle;
     post_gap = 300;
     posting = 1'b1;
+  endtask
+
+  // Loop-mode switches with a loop-lane write in flight, both ways. A loop
+  // write that executes after the switch to open loop is dropped, and one
+  // that executes after the switch to closed loop is taken.
+  task automatic mode_switch_run();
+    int c;
+    c = 70;
+    closed_channel_setup(c, 20);
+    todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
+    wait_judged();
+    start_posting(5000);
 
     for (int round = 0; round < 8; round++) begin
       // Closed to open: the loop's update arrives with or just after the switch
@@ -1708,12 +1717,20 @@ module tb_sched;
     present_percent = 70;
   endtask
 
-  function automatic void push_control_reads(int c);
+  // The judge compares each read with the page model, and the page model is
+  // checked here against the words the rules leave behind
+  task automatic expect_control(int c, logic [CarrFreqW-1:0] freq, logic [31:0] rate,
+                                logic [CodeRateW-1:0] code_rate, string state);
     todo[0].push_back(make_cmd(0, OpCtlRead, c, RegFreqLo, '0));
     todo[0].push_back(make_cmd(0, OpCtlRead, c, RegFreqHi, '0));
     todo[0].push_back(make_cmd(0, OpCtlRead, c, RegRate, '0));
     todo[0].push_back(make_cmd(0, OpCtlRead, c, RegCodeRate, '0));
-  endfunction
+    wait_lanes_judged();
+    check(
+        ch[c].ctl.carr_freq == freq && ch[c].ctl.carr_rate == rate &&
+          ch[c].ctl.code_rate == code_rate,
+        $sformatf("ownership: control words of the %s closed-loop channel", state));
+  endtask
 
   // Control-word ownership, one rule at a time. While the channel is disabled
   // the host and the search write its control words whatever LOOP says and
@@ -1721,23 +1738,10 @@ module tb_sched;
   // writes them and the host's writes are dropped. A loop write that meets a
   // draining channel is dropped, and the reads show which words landed.
   task automatic ownership_run();
-    part_t p;
     int c;
     longint since;
-    p = '0;
-    p.chan_split = 8'd64;
-    p.quota0 = 9'd100;
-    p.quota1 = 9'd100;
-    p.code_split = 16'd16384;
-    reset_with(p);
-    present_percent = 100;
-    ready_percent = 100;
-    wb_delay_max = 150;
-    @(posedge clk);
-    lock_now();
     c = 70;
-    push_page(c, 1'b0);
-    push_write(0, c, RegLoop, 32'h1);
+    closed_channel_setup(c, 150);
     wait_lanes_judged();
 
     // Disabled in closed loop: host and search taken, loop dropped
@@ -1750,31 +1754,18 @@ module tb_sched;
     todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqLo, 32'hDEAD_0001));
     todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegCodeRate, 32'h0040_0000));
     wait_lanes_judged();
-    push_control_reads(c);
-    wait_lanes_judged();
-    check(
-        ch[c].ctl.carr_freq[31:0] == 32'h1234_5678 && ch[c].ctl.carr_freq[47:32] == 16'h0042 &&
-              ch[c].ctl.carr_rate == '0 && ch[c].ctl.code_rate == '0,
-        "ownership: words of the disabled closed-loop channel");
+    expect_control(c, 48'h0042_1234_5678, '0, '0, "disabled");
 
     // Enabled in closed loop: host dropped, loop taken
     todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
     wait_lanes_judged();
-    next_block = 7000;
-    last_post_cycle = cycle;
-    post_gap = 300;
-    posting = 1'b1;
+    start_posting(7000);
     todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegFreqLo, 32'h0BAD_0BAD));
     todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqLo, 32'h0000_1111));
     todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqHi, 32'h0000_0007));
     todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegCodeRate, 32'h0066_0000));
     wait_lanes_judged();
-    push_control_reads(c);
-    wait_lanes_judged();
-    check(
-        ch[c].ctl.carr_freq[31:0] == 32'h0000_1111 && ch[c].ctl.carr_freq[47:32] == 16'h0007 &&
-              ch[c].ctl.code_rate == 27'h066_0000,
-        "ownership: words of the enabled closed-loop channel");
+    expect_control(c, 48'h0007_0000_1111, '0, 27'h066_0000, "enabled");
 
     // Disabled with its visit in the engine: the loop's update is dropped
     for (int round = 0; round < 6; round++) begin

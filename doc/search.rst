@@ -258,19 +258,20 @@ newest first, and the undo responses are not checked. So a refused write or
 enable leaves the channel's words as they were and the channel disabled. The
 record gives the refused step and its status.
 
-======================================  ====  ================  ===========
-case                                    step  outcome           undo writes
-======================================  ====  ================  ===========
-channel enabled or draining             9     3 (busy)          0
-generation changed after step 0         13    6 (stale)         4
-enable over quota                       17    1 (over quota)    8
-enable over the total                   17    2 (over total)    8
-configuration outside the limits        17    5 (refused)       8
-======================================  ====  ================  ===========
+==============================================  ====  ================  ===========
+case                                            step  outcome           undo writes
+==============================================  ====  ================  ===========
+channel enabled or draining                     9     3 (busy)          0
+host enabled and disabled it after step 0       13    6 (stale)         4
+owner's phases being rebalanced                 17    3 (busy)          8
+enable over quota                               17    1 (over quota)    8
+enable over the total                           17    2 (over total)    8
+configuration outside the limits               17    5 (refused)       8
+==============================================  ====  ================  ===========
 
-The generation changes after step 0 only when the host enables the channel
-in between. The host's own enable and disable of that channel meet the
-hand-over's commands in the order the executor runs them.
+The host's own commands to the channel meet the hand-over's in the order the
+executor runs them, so a host enable between two steps shows up as busy at
+the next configuration write or as stale at the next control write.
 
 Result record
 -------------

@@ -271,7 +271,9 @@ configuration outside the limits               17    5 (refused)       8
 
 The host's own commands to the channel meet the hand-over's in the order the
 executor runs them, so a host enable between two steps shows up as busy at
-the next configuration write or as stale at the next control write.
+the next configuration write, as stale at the next control write, or as busy
+at step 17. The undo writes then meet an enabled channel and are refused as
+well, so in that race the words stay as the hand-over left them.
 
 Result record
 -------------

@@ -380,18 +380,22 @@ the detection of the result record with the formulas of :doc:`search` and
 plays steps 9 to 17 on the page model. The loop check feeds the
 discriminator outputs of each tracking record to ``sx_ref_loop`` and compares
 the record's commanded frequency and code rate within the limits of the loop
-unit bench (0.002 Hz plus 1e-7 of the frequency, 3 LSB). Each capture takes
-8 ms of simulated time, so the closed-loop tests track the new satellite for
-about 2 ms after the start block. That is too short for the phase to settle
-from the arbitrary carrier phase that a hand-over starts with (the hand-over
-writes phase 0), so they compare the mean phase error of the last eight
-intervals with the loop model's trajectory from the measured start errors,
-within 0.04 cycle, and do not require the lock flag. The code error, fitted to the tap envelopes of the last twelve 93-chip dumps
-(about the signal-to-noise ratio of the four 341-chip dumps that
-``trk_pullin`` fits), must stay within 0.05 chip of the model's decay and off
-the side peaks, and the
-start errors must lie within the 0.2 chip and 15 Hz that ``trk_pullin``
-starts from.
+unit bench (0.002 Hz plus 1e-7 of the frequency, 3 LSB). At K = 1 the loop
+writes after the first interval, so the closed-loop tests compare only the
+first dump bit for bit, while ``rel_handover_late_loop`` runs the new
+satellite at K = 8 and compares six.
+
+Each capture takes 8 ms of simulated time, so the closed-loop tests track the
+new satellite for about 1.6 ms (17 intervals of 93 chips). That is too short
+for the phase to settle from the arbitrary carrier phase that a hand-over
+starts with (it writes phase 0), so they compare the mean phase error of the
+last eight intervals with the loop model's trajectory from the measured start
+errors, within 0.04 cycle, and do not require the lock flag. The code error
+is fitted to the tap envelopes of the last twelve dumps, which gives about
+the signal-to-noise ratio of the four 341-chip dumps that ``trk_pullin``
+fits. It must stay within 0.05 chip of the model's decay and off the side
+peaks, and the start errors must lie within the 0.2 chip and 15 Hz that
+``trk_pullin`` starts from.
 
 Invariant checkers
 ------------------
@@ -605,7 +609,7 @@ LOST_INTERVALS saturates at 0xFFFF_FFFF, which no test reaches, so the
 saturation and the cause raised at it are not checked. The lost-interval
 tests provoke losses only by holding the loop engine's intake from the
 testbench, because the loop engine takes intervals far faster than the
-discriminator can finish them. The closed-loop hand-over tests run about 2 ms
+discriminator can finish them. The closed-loop hand-over tests run about 1.6 ms
 past the start block and show the phase following the loop model, not phase
 lock.
 

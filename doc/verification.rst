@@ -605,8 +605,8 @@ before the tick's block, and the ports do not show that post to the cycle, so
 a channel enabled within a few hundred cycles of it is accepted with a record
 or without one. No test pins down the exact cycle of the issue.
 
-LOST_INTERVALS saturates at 0xFFFF_FFFF, which no test reaches, so the
-saturation and the cause raised at it are not checked. The lost-interval
+LOST_INTERVALS saturates at 0xFFFF_FFFF, which no top-level test reaches, so
+only the port bench checks the saturation. The top-level lost-interval
 tests provoke losses only by holding the loop engine's intake from the
 testbench, because the loop engine takes intervals far faster than the
 discriminator can finish them. The closed-loop hand-over tests run about 1.6 ms

@@ -276,15 +276,35 @@ module tb_sched;
     endcase
   endfunction
 
+  // A write applied to a channel page as the owner of its words, so only the
+  // page's range checks decide. Ownership is judged by the bench itself, and
+  // a control write leaves LOOP alone, so the page sees open loop for it.
+  function automatic bit page_write(sx_ref_channel page, chan_reg_e word, logic [31:0] data);
+    bit closed;
+    bit taken;
+    closed = page.cfg.loop.closed;
+    if (word inside {RegFreqLo, RegFreqHi, RegRate, RegCodeRate, RegSlew}) begin
+      page.cfg.loop.closed = 1'b0;
+      taken = page.write_reg(word, data, SrcHost);
+      page.cfg.loop.closed = closed;
+      return taken;
+    end
+    return page.write_reg(word, data, closed ? SrcLoop : SrcHost);
+  endfunction
+
   // Whether the port would pass this write on (the page's own range checks)
-  // The probe writes as the owner of the control words, so only the page's
-  // range checks decide.
   function automatic bit page_accepts(int c, chan_reg_e word, logic [31:0] data);
     sx_ref_channel probe;
     probe = new(c, adm.owner(c));
     probe.cfg = ch[c].cfg;
     probe.ctl = ch[c].ctl;
-    return probe.write_reg(word, data, ch[c].cfg.loop.closed ? SrcLoop : SrcHost);
+    return page_write(probe, word, data);
+  endfunction
+
+  // The loop owns the control words of an enabled closed-loop channel, and the
+  // host and the search own them otherwise
+  function automatic bit loop_owns(int c);
+    return adm.enabled[c] && ch[c].cfg.loop.closed;
   endfunction
 
   function automatic bit reserved_set(chan_reg_e word, logic [31:0] data);
@@ -580,22 +600,27 @@ module tb_sched;
           check(r.status == AdmitBusy, $sformatf(
                 "chan %0d: structural %s while busy got %s", c, k.word.name(), r.status.name()));
           count(adm.enabled[c] ? "busy_write_enabled" : "busy_write_draining");
-        end else if (k.op == OpCtlWrite && (sent.lane == 1) != ch[c].cfg.loop.closed) begin
+        end else if (k.op == OpCtlWrite && (sent.lane == 1) != loop_owns(c)) begin
           check(r.status == AdmitStale, $sformatf(
-                "chan %0d: %s from lane %0d in loop mode %0d got %s",
+                "chan %0d: %s from lane %0d, enabled %0d, loop mode %0d got %s",
                 c,
                 k.word.name(),
                 sent.lane,
+                adm.enabled[c],
                 ch[c].cfg.loop.closed,
                 r.status.name()
                 ));
-          count(sent.lane == 1 ? "control_dropped_open" : "control_dropped_closed");
+          if (sent.lane != 1) count("control_dropped_closed");
+          else if (adm.enabled[c]) count("control_dropped_open");
+          else if (state == EngineIn) count("loop_dropped_draining");
+          else if (state == EngineOut) count("loop_dropped_disabled");
         end else begin
           check(r.status == AdmitAccepted, $sformatf(
                 "chan %0d: write %s got %s", c, k.word.name(), r.status.name()));
+          if (k.op == OpCtlWrite && sent.lane != 1 && !adm.enabled[c] && ch[c].cfg.loop.closed)
+            count(sent.lane == 2 ? "search_write_disabled_closed" : "host_write_disabled_closed");
           if (r.status == AdmitAccepted) begin
-            check(ch[c].write_reg(k.word, k.data, cmd_src_e'(sent.lane)),
-                  "the page refuses a write the bench sent");
+            check(page_write(ch[c], k.word, k.data), "the page refuses a write the bench sent");
             push_snapshot(c, t);
             count(structural(k.word) ? "write_structural" : "write_live");
             if (adm.enabled[c] && !structural(k.word)) count("write_live_enabled");
@@ -1578,6 +1603,12 @@ module tb_sched;
     repeat (Defer + 2) @(posedge clk);
   endtask
 
+  task automatic wait_lanes_judged();
+    wait (todo[0].size() + todo[1].size() + todo[2].size() == 0 && outstanding[0].size() +
+          outstanding[1].size() + outstanding[2].size() == 0);
+    repeat (Defer + 2) @(posedge clk);
+  endtask
+
   function automatic void push_page(int c, bit decim);
     push_write(0, c, RegMode, {29'b0, decim, 2'b0});
     push_write(0, c, RegPrim, {2'b0, 14'd1022, 16'h0000});
@@ -1697,12 +1728,9 @@ module tb_sched;
     present_percent = 70;
   endtask
 
-  // Loop-mode switches with a loop-lane write in flight, both ways. A loop
-  // write that executes after the switch to open loop is dropped, and one
-  // that executes after the switch to closed loop is taken.
-  task automatic mode_switch_run();
+  // A locked partition with channel c configured for closed loop, disabled
+  task automatic closed_channel_setup(int c, int writeback_delay_max);
     part_t p;
-    int c;
     p = '0;
     p.chan_split = 8'd64;
     p.quota0 = 9'd100;
@@ -1711,18 +1739,30 @@ module tb_sched;
     reset_with(p);
     present_percent = 100;
     ready_percent = 100;
-    wb_delay_max = 20;
+    wb_delay_max = writeback_delay_max;
     @(posedge clk);
     lock_now();
-    c = 70;
     push_page(c, 1'b0);
     push_write(0, c, RegLoop, 32'h1);
-    todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
-    wait_judged();
-    next_block = 5000;
+  endtask
+
+  task automatic start_posting(int first_block);
+    next_block = first_block;
     last_post_cycle = cycle;
     post_gap = 300;
     posting = 1'b1;
+  endtask
+
+  // Loop-mode switches with a loop-lane write in flight, both ways. A loop
+  // write that executes after the switch to open loop is dropped, and one
+  // that executes after the switch to closed loop is taken.
+  task automatic mode_switch_run();
+    int c;
+    c = 70;
+    closed_channel_setup(c, 20);
+    todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
+    wait_judged();
+    start_posting(5000);
 
     for (int round = 0; round < 8; round++) begin
       // Closed to open: the loop's update arrives with or just after the switch
@@ -1743,6 +1783,74 @@ module tb_sched;
       wait (todo[1].size() == 0 && outstanding[1].size() == 0);
       wait_judged();
       count("mode_switch");
+    end
+    quiet_end();
+    present_percent = 70;
+  endtask
+
+  // The judge compares each read with the page model, and the page model is
+  // checked here against the words the rules leave behind
+  task automatic expect_control(int c, logic [CarrFreqW-1:0] freq, logic [31:0] rate,
+                                logic [CodeRateW-1:0] code_rate, string state);
+    todo[0].push_back(make_cmd(0, OpCtlRead, c, RegFreqLo, '0));
+    todo[0].push_back(make_cmd(0, OpCtlRead, c, RegFreqHi, '0));
+    todo[0].push_back(make_cmd(0, OpCtlRead, c, RegRate, '0));
+    todo[0].push_back(make_cmd(0, OpCtlRead, c, RegCodeRate, '0));
+    wait_lanes_judged();
+    check(
+        ch[c].ctl.carr_freq == freq && ch[c].ctl.carr_rate == rate &&
+          ch[c].ctl.code_rate == code_rate,
+        $sformatf("ownership: control words of the %s closed-loop channel", state));
+  endtask
+
+  // Control-word ownership, one rule at a time. While the channel is disabled
+  // the host and the search write its control words whatever LOOP says and
+  // the loop's writes are dropped. Once it is enabled in closed loop the loop
+  // writes them and the host's writes are dropped. A loop write that meets a
+  // draining channel is dropped, and the reads show which words landed.
+  task automatic ownership_run();
+    int c;
+    longint since;
+    c = 70;
+    closed_channel_setup(c, 150);
+    wait_lanes_judged();
+
+    // Disabled in closed loop: host and search taken, loop dropped
+    todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegFreqLo, 32'h1234_5678));
+    todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegRate, 32'h0000_0100));
+    wait_lanes_judged();
+    todo[2].push_back(make_cmd(2, OpCtlWrite, c, RegFreqHi, 32'h0000_0042));
+    todo[2].push_back(make_cmd(2, OpCtlWrite, c, RegRate, 32'h0000_0000));
+    wait_lanes_judged();
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqLo, 32'hDEAD_0001));
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegCodeRate, 32'h0040_0000));
+    wait_lanes_judged();
+    expect_control(c, 48'h0042_1234_5678, '0, '0, "disabled");
+
+    // Enabled in closed loop: host dropped, loop taken
+    todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
+    wait_lanes_judged();
+    start_posting(7000);
+    todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegFreqLo, 32'h0BAD_0BAD));
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqLo, 32'h0000_1111));
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqHi, 32'h0000_0007));
+    todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegCodeRate, 32'h0066_0000));
+    wait_lanes_judged();
+    expect_control(c, 48'h0007_0000_1111, '0, 27'h066_0000, "enabled");
+
+    // Disabled with its visit in the engine: the loop's update is dropped
+    for (int round = 0; round < 6; round++) begin
+      since = cycle;
+      while (vis_time[c].size() == 0 || vis_time[c][$] <= since) @(posedge clk);
+      todo[0].push_back(make_cmd(0, OpDisable, c, RegMode, '0));
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqLo, 32'(round)));
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegFreqHi, 32'(round)));
+      todo[0].push_back(make_cmd(0, OpCtlWrite, c, RegCodeRate, 32'(round + 1)));
+      wait_lanes_judged();
+      repeat (200) @(posedge clk);
+      todo[1].push_back(make_cmd(1, OpCtlWrite, c, RegCodeRate, 32'h0000_0077));
+      todo[0].push_back(make_cmd(0, OpEnable, c, RegMode, '0));
+      wait_lanes_judged();
     end
     quiet_end();
     present_percent = 70;
@@ -1822,6 +1930,7 @@ module tb_sched;
     pacing_run();
     churn_run();
     mode_switch_run();
+    ownership_run();
     tick_run(0);
     tick_run(1);
     for (int episode = 0; episode < num_episodes; episode++) begin
@@ -1842,6 +1951,10 @@ module tb_sched;
         "search_gen_ignored",
         "control_dropped_open",
         "control_dropped_closed",
+        "loop_dropped_disabled",
+        "loop_dropped_draining",
+        "host_write_disabled_closed",
+        "search_write_disabled_closed",
         "write_loop",
         "write_loop_lane",
         "visit_short",

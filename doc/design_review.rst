@@ -267,3 +267,17 @@ marked *not yet written* belongs to a feature that is not built yet.
        interval, with 500-cycle write responses; no record dropped) and
        ``sys_tick_peak`` (ticks of both clients in the round where every
        channel dumps, at 94 units with a 500-cycle write response).
+   * - 29
+     - A pilot raw dump at N = 4 is written as two records through one dump
+       slot shared by both clients. A one-block short visit can dump 10
+       cycles later, and that dump is lost while the slot still holds the
+       second record. A round of such dumps is two records per visit.
+     - minor
+     - Each client has a queue of two dumps, and its records move into its
+       own FIFO in arrival order, so dumps are taken at the engine's tightest
+       spacing whatever their record count. The budget counts two records per
+       such dump. The 16 credits sustain that at 500-cycle responses for 16
+       such dumps of a client in a round, not for a whole round.
+     - ``port_unit`` (two-record dumps of both clients at the tightest
+       spacing, 500-cycle responses, every record in order) and the
+       top-level visit-pace test of N = 4 pilots with short visits.

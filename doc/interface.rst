@@ -570,8 +570,8 @@ Slot ``k`` holds tap ``k - N`` quarter chip for ``k`` = 0 to ``2N``. For a
 pilot channel the data arm follows in slot ``2N + 1``. At ``N = 4`` the nine
 taps fill the record, so a pilot channel's dump writes a second record with
 the same header, bit 8 set and the data arm in slot 0. Unused slots are zero.
-The two records are handled one by one, so a drop can take either of them and
-the next record then carries the gap flag.
+The two records enter the record FIFO one after the other, so a full FIFO can
+drop either of them, and the next record then carries the gap flag.
 
 For example, a pilot channel at ``N = 3`` has taps -3 to +3 in slots 0 to 6
 and the data arm in slot 7, and a data-only channel at ``N = 2`` has taps -2
@@ -673,21 +673,43 @@ Record intake
 
 Records come from five sources: ingest events (to both clients), raw dumps,
 tracking and loss-of-lock records of the loop engine, search results and tick
-records. Each of the first four has a one-record slot, and ingest events have
-one per client. The loop and search engines hand over whole records with a
-valid and ready handshake (``trk_rec_*`` and ``srch_rec_*`` of ``sx_port``),
-leave bit 4 zero and name the client in ``record_t.client``. Their ready is
-high while their slot is empty, so it never waits for the bus. It is low in
-core reset and rises one cycle after it.
+records. Each client has a dump queue of two dumps and an event slot of one
+event. The loop and search engines each have a one-record slot and hand over
+whole records with a valid and ready handshake (``trk_rec_*`` and
+``srch_rec_*`` of ``sx_port``). They leave bit 4 zero and name the client in
+``record_t.client``. Their ready is high while their slot is empty, so it
+never waits for the bus. It is low in core reset and rises one cycle after it.
 
-In every cycle at most one slot of each client moves into the client's record
-FIFO. An event and a dump move in the order they arrived, the event first when
-both came in one cycle. A tracking record moves when no event or dump of the
-client is waiting, and a search record when no tracking record moves either.
-Records of one source therefore keep their order, and a tracking or search
-record can be overtaken by dumps and events that arrive while it waits. The
-FIFO takes one record every eight cycles, so with dumps at least 32 cycles
-apart an engine record waits at most about 40 cycles.
+The engine sends at most one dump per visit and never waits. Back to back, a
+full-rate or decimated visit ends 34 cycles after the one before it, and a
+short visit of ``k`` blocks ``8 k + 2`` cycles after it. So two dumps can come
+10 cycles apart, when a one-block short visit follows a visit that dumped, and
+the two can belong to either client. Each client moves one channel at a time
+and has at most one short visit in any two consecutive rounds, so of any three dumps of one
+client the first and the last are at least 44 cycles apart. A dump goes to the
+queue of its own client, so one client's dumps never take room from the
+other's.
+
+A dump of a pilot channel at ``N = 4`` with TRACK[8] set makes two records,
+and every other dump with TRACK[8] set one. The queue formats a dump's records when it
+arrives. In every cycle at most one record of each client moves into the
+client's record FIFO. Events and dumps move in the order they arrived, the
+event first when both came in one cycle, and the second record of a dump
+follows its first with nothing in between. A tracking record moves when no
+event or dump of the client is waiting, and a search record when no tracking
+record moves either. Records of one source therefore keep their order, and a
+tracking or search record can be overtaken by dumps and events that arrive
+while it waits.
+
+The FIFO takes one record every eight cycles. Say a client's dump arrives in
+cycle 0 while its FIFO has just begun to store another record and an older
+event of the client waits. The event moves in cycle 8 and the dump's two
+records in cycles 16 and 24. A second dump of the client in cycle 10 moves in
+cycles 32 and 40, before the client's next dump can arrive in cycle 44. So at
+the engine's pace a client's queue never holds two dumps when a third arrives,
+and no dump is lost at intake. A dump that finds its client's queue holding two
+dumps is dropped. Tracking and search records wait at most about 40 cycles
+behind the dumps and events of one visit.
 
 Tick records come from a builder that keeps one batch in service per client.
 It reads the channels of each batch from the tick latch store one by one,
@@ -706,9 +728,9 @@ record.
 
 The FIFO of each client holds 16 records in a register-file macro. A record
 that moves while the FIFO is full, or while the ring is disabled or halted, is
-dropped. A dump that finds the dump slot still occupied and an event that finds
-its slot occupied are dropped as well, and a dropped pair of raw dump records
-counts twice. Every drop is counted in RING_DROPS and raises cause 2, and the
+dropped. A dump that finds its client's queue full and an event that finds its
+slot occupied are dropped as well, and a dump of two records dropped at the
+queue counts twice. Every drop is counted in RING_DROPS and raises cause 2, and the
 next record of the client carries the gap flag.
 
 Rings
@@ -758,10 +780,33 @@ record is dropped and the one written after it has its gap flag set.
 While both clients have records waiting and credits free, client ``c`` gets
 ``W_c`` of every ``W_0 + W_1`` bursts, with the weights of PART_BUS_W (0
 counts as 1). A client that has used its 16 credits or has nothing waiting
-passes its turn. Each burst takes about 12 cycles of the manager, and 16
-credits sustain one record per 32 cycles per client at a write-response
-latency of 500 cycles, which covers a round in which every channel dumps (95
-records in 3,420 cycles).
+passes its turn. Each burst takes about 12 cycles of the manager, and the 16
+credits of a client return at most 16 bursts per 513 cycles at a
+write-response latency of 500 cycles, one record per 32 cycles. That covers a
+round in which every channel makes a one-record dump (95 records in 3,420
+cycles).
+
+A pilot dump at ``N = 4`` with raw records counts two records, so a run of
+such dumps brings its client one record per 17 cycles. The credits sustain
+that for any length only at a write-response latency up to 259 cycles
+(``16 x 17 >= L + 13``). At 500 cycles a client's FIFO and credits hold 32
+records before the first credit returns, that is 16 such dumps at the
+engine's pace. So the budget at 500 cycles is 16 such dumps per client and
+round, beside one-record dumps on all of its other visits. A longer run drops
+records, counted as above. The credits that return during a run stretch it a
+little, to about 24 such dumps at visit pace when nothing else of the client
+dumps and 17 when every other visit of the client makes a one-record dump, by
+a cycle count of the intake, 12-cycle bursts and the credit return. The other
+client keeps its own credits and FIFO, so its records are not affected.
+``port_unit`` runs 16 such dumps of each client at 500 cycles, ending with
+the short visits of both clients, and checks that none is dropped.
+
+The dump latency targets (7,168 cycles at full rate and 17,920 decimated) are
+counted from the core cycle in which the dump's last sample enters the core to
+the cycle in which the last W beat of its last record is accepted. The write
+response is not counted, because it belongs to the memory system. A block
+fill of 3,570 cycles and a round of 95 visits of 36 cycles leave 178 cycles,
+less than a 500-cycle response alone.
 
 Memory windows
 ^^^^^^^^^^^^^^

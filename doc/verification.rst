@@ -100,7 +100,9 @@ bench             scope
                   at peak dump load, with every tick record checked;
                   LOST_INTERVALS and cause 10 of each client from the
                   discriminator's strobes, with the count preset near its limit
-                  for the saturation
+                  for the saturation; two-record pilot dumps of both clients at
+                  the engine's tightest spacing (10 cycles after a visit) with
+                  500-cycle write responses, every record checked in order
 ``regs_header``   every constant of ``sw/include/sx_regs.h`` against the RTL
                   packages, through DPI-C
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets

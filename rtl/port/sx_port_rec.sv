@@ -1,9 +1,11 @@
 // Intake of the record paths. Raw dumps and ingest events are formatted here,
-// tracking and search records come whole, and each waits in a slot until its
-// client's FIFO takes it, one slot per client and cycle in a fixed order. A
-// record that meets a full FIFO, a ring that does not accept records, or a busy
-// dump or event slot is dropped and counted, and the next record carries the
-// gap flag. Tick records come last and wait for room instead of being dropped.
+// tracking and search records come whole. Each client queues up to two dumps
+// and one event, so the engine's dumps are taken at visit pace whatever their
+// record count, and one record per client and cycle moves into the client's
+// FIFO in a fixed order. A record that meets a full FIFO, a ring that does not
+// accept records, or a full dump queue or event slot is dropped and counted,
+// and the next record carries the gap flag. Tick records come last and wait
+// for room instead of being dropped.
 
 `include "sx_assert.svh"
 
@@ -47,6 +49,9 @@ module sx_port_rec
 );
 
   localparam int unsigned DropIncW = 3;
+  localparam int unsigned DumpEntries = 2;
+  localparam int unsigned DumpCountW = $clog2(DumpEntries + 1);
+  localparam logic [DumpCountW-1:0] DumpFull = DumpCountW'(DumpEntries);
   localparam int unsigned TakenW = $clog2(Depth) + 1;
   localparam logic [TakenW-1:0] TickRoom = TakenW'(Depth - TickReserve);
 
@@ -104,16 +109,17 @@ module sx_port_rec
     return record;
   endfunction
 
-  // Slots
+  // Slots and dump queues
   logic dump_in;
   logic event_in;
-  logic dump_pending_q;
-  logic dump_client_q;
-  logic dump_gap_q;
-  logic dump_two_q;
-  logic dump_part_q;
-  logic [RecordW-1:0] dump_record_q;
-  corr_t dump_arm_q;
+  logic [NumClients-1:0][DumpCountW-1:0] dump_count_q;
+  logic [NumClients-1:0] dump_head_q;
+  logic [NumClients-1:0] dump_tail_q;
+  logic [NumClients-1:0] dump_part_q;
+  logic [NumClients-1:0][DumpEntries-1:0] dump_gap_q;
+  logic [NumClients-1:0][DumpEntries-1:0] dump_two_q;
+  logic [NumClients-1:0][DumpEntries-1:0][RecordW-1:0] dump_record_q;
+  corr_t [NumClients-1:0][DumpEntries-1:0] dump_arm_q;
   logic [NumClients-1:0] event_pending_q;
   logic [NumClients-1:0] event_gap_q;
   ingest_event_t [NumClients-1:0] event_q;
@@ -123,7 +129,7 @@ module sx_port_rec
   logic srch_pending_q;
   logic srch_gap_q;
   record_t srch_q;
-  logic [NumClients-1:0] dump_older_q, dump_older_d;
+  logic [NumClients-1:0][DumpCountW-1:0] dumps_ahead_q, dumps_ahead_d;
   logic [NumClients-1:0] load_gap_q, load_gap_d;
   logic [NumClients-1:0] push_gap_q, push_gap_d;
 
@@ -147,9 +153,15 @@ module sx_port_rec
   end
   assign event_in = evt_valid_i && evt_i.kind != EvtNone;
 
-  // One slot leaves per client and cycle. An event and a dump leave in arrival
-  // order, and tracking and search records follow them.
+  // One record leaves per client and cycle. Events and dumps leave in arrival
+  // order, a dump's second record right after its first, and tracking and
+  // search records follow them.
   logic [NumClients-1:0] dump_mine;
+  logic [NumClients-1:0] dump_head_two;
+  logic [NumClients-1:0] dump_head_last;
+  logic [NumClients-1:0][RecordW-1:0] dump_head_record;
+  corr_t [NumClients-1:0] dump_head_arm;
+  logic [NumClients-1:0] dump_head_gap;
   logic [NumClients-1:0] leave_event;
   logic [NumClients-1:0] leave_dump;
   logic [NumClients-1:0] leave_trk;
@@ -168,8 +180,14 @@ module sx_port_rec
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      dump_mine[c] = dump_pending_q && dump_client_q == c[0];
-      leave_dump[c] = fifo_ready[c] && dump_mine[c] && (!event_pending_q[c] || dump_older_q[c]);
+      dump_mine[c] = dump_count_q[c] != '0;
+      dump_head_two[c] = dump_two_q[c][dump_head_q[c]];
+      dump_head_last[c] = !dump_head_two[c] || dump_part_q[c];
+      dump_head_record[c] = dump_record_q[c][dump_head_q[c]];
+      dump_head_arm[c] = dump_arm_q[c][dump_head_q[c]];
+      dump_head_gap[c] = dump_gap_q[c][dump_head_q[c]] && !dump_part_q[c];
+      leave_dump[c] = fifo_ready[c] && dump_mine[c] &&
+          (!event_pending_q[c] || dumps_ahead_q[c] != '0);
       leave_event[c] = fifo_ready[c] && event_pending_q[c] && !leave_dump[c];
       leave_trk[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && trk_pending_q && trk_q.client == c[0];
       leave_srch[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && !leave_trk[c] && srch_pending_q &&
@@ -190,9 +208,9 @@ module sx_port_rec
         fifo_data[c] = event_record(event_q[c]);
         slot_gap[c]  = event_gap_q[c];
       end else if (leave_dump[c]) begin
-        fifo_data[c] = dump_part_q ? dump_second_record(dump_record_q[RawHeaderW-1:0], dump_arm_q) :
-            dump_record_q;
-        slot_gap[c] = dump_gap_q;
+        fifo_data[c] = dump_part_q[c] ? dump_second_record(dump_head_record[c][RawHeaderW-1:0],
+                                                           dump_head_arm[c]) : dump_head_record[c];
+        slot_gap[c] = dump_head_gap[c];
       end else if (leave_trk[c]) begin
         fifo_data[c] = trk_q.data;
         slot_gap[c]  = trk_gap_q;
@@ -222,12 +240,13 @@ module sx_port_rec
   assign srch_ready_o = open_q && !srch_pending_q;
   assign tick_ready_o = leave_tick;
 
-  // Arrivals. The engine sends dumps at least 32 cycles apart, so the dump slot
-  // is free when a dump arrives, and a dump that finds it taken is dropped.
-  logic dump_free;
-  logic dump_last;
+  // Arrivals. A client's dumps come at least 10 cycles apart and any three of
+  // them span at least 44, so two queue entries hold them while the FIFO takes
+  // one record every eight cycles. A dump that finds the queue full is dropped.
+  logic [NumClients-1:0] dump_done;
+  logic [NumClients-1:0] dump_free;
   logic dump_pair;
-  logic dump_load;
+  logic [NumClients-1:0] dump_load;
   logic trk_take;
   logic srch_take;
   logic [NumClients-1:0] event_load;
@@ -238,10 +257,15 @@ module sx_port_rec
   logic gap_for_trk;
   logic gap_for_srch;
 
-  assign dump_last = !dump_two_q || dump_part_q;
-  assign dump_free = !dump_pending_q || ((|leave_dump) && dump_last);
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      dump_done[c] = leave_dump[c] && dump_head_last[c];
+      dump_free[c] = dump_count_q[c] != DumpFull || dump_done[c];
+      dump_load[c] = dump_in && dump_i.client == c[0] && dump_free[c];
+    end
+  end
+
   assign dump_pair = dump_i.trk.pilot && dump_i.taps_n == TapsW'(MaxTaps);
-  assign dump_load = dump_in && dump_free;
   assign trk_take  = trk_valid_i && trk_ready_o;
   assign srch_take = srch_valid_i && srch_ready_o;
 
@@ -272,7 +296,7 @@ module sx_port_rec
         end
       end
       if (dump_in && dump_i.client == c[0]) begin
-        if (dump_free) begin
+        if (dump_free[c]) begin
           gap_for_dump  = load_gap_d[c];
           load_gap_d[c] = 1'b0;
         end else begin
@@ -291,53 +315,56 @@ module sx_port_rec
     end
   end
 
+  // Dumps queued ahead of the waiting event. A dump that arrives with the
+  // event counts as younger, so the event leaves first.
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      if (dump_load && dump_i.client == c[0]) begin
-        dump_older_d[c] = 1'b0;
-      end else if (event_load[c] && dump_mine[c] && !(leave_dump[c] && dump_last)) begin
-        dump_older_d[c] = 1'b1;
+      if (event_load[c]) begin
+        dumps_ahead_d[c] = dump_count_q[c] - DumpCountW'(dump_done[c]);
+      end else if (dump_done[c] && dumps_ahead_q[c] != '0) begin
+        dumps_ahead_d[c] = dumps_ahead_q[c] - 1'b1;
       end else begin
-        dump_older_d[c] = dump_older_q[c];
+        dumps_ahead_d[c] = dumps_ahead_q[c];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dump_pending_q <= 1'b0;
-      dump_client_q <= 1'b0;
-      dump_gap_q <= 1'b0;
-      dump_two_q <= 1'b0;
-      dump_part_q <= 1'b0;
+      dump_count_q <= '0;
+      dump_head_q <= '0;
+      dump_tail_q <= '0;
+      dump_part_q <= '0;
+      dump_gap_q <= '0;
+      dump_two_q <= '0;
       event_pending_q <= '0;
       event_gap_q <= '0;
       trk_pending_q <= 1'b0;
       trk_gap_q <= 1'b0;
       srch_pending_q <= 1'b0;
       srch_gap_q <= 1'b0;
-      dump_older_q <= '0;
+      dumps_ahead_q <= '0;
       load_gap_q <= '0;
       push_gap_q <= '0;
     end else begin
-      dump_older_q <= dump_older_d;
-      load_gap_q   <= load_gap_d;
-      push_gap_q   <= push_gap_d;
-
-      if (dump_load) begin
-        dump_pending_q <= 1'b1;
-        dump_client_q <= dump_i.client;
-        dump_gap_q <= gap_for_dump;
-        dump_two_q <= dump_pair;
-        dump_part_q <= 1'b0;
-      end else if ((|leave_dump) && dump_two_q && !dump_part_q) begin
-        dump_part_q <= 1'b1;
-        dump_gap_q  <= 1'b0;
-      end else if (|leave_dump) begin
-        dump_pending_q <= 1'b0;
-      end
+      dumps_ahead_q <= dumps_ahead_d;
+      load_gap_q    <= load_gap_d;
+      push_gap_q    <= push_gap_d;
 
       for (int c = 0; c < NumClients; c++) begin
+        dump_count_q[c] <= dump_count_q[c] + DumpCountW'(dump_load[c]) - DumpCountW'(dump_done[c]);
+        if (dump_load[c]) begin
+          dump_tail_q[c] <= !dump_tail_q[c];
+          dump_gap_q[c][dump_tail_q[c]] <= gap_for_dump;
+          dump_two_q[c][dump_tail_q[c]] <= dump_pair;
+        end
+        if (dump_done[c]) begin
+          dump_head_q[c] <= !dump_head_q[c];
+          dump_part_q[c] <= 1'b0;
+        end else if (leave_dump[c]) begin
+          dump_part_q[c] <= 1'b1;
+        end
+
         if (event_load[c]) begin
           event_pending_q[c] <= 1'b1;
           event_gap_q[c] <= gap_for_event[c];
@@ -364,11 +391,13 @@ module sx_port_rec
 
   // Slot payloads need no reset, their pending flags guard them
   always_ff @(posedge clk_i) begin
-    if (dump_load) begin
-      dump_record_q <= dump_record(dump_header, dump_i.corr, dump_i.taps_n, dump_i.trk.pilot);
-      dump_arm_q <= dump_i.corr[DataArm];
-    end
     for (int c = 0; c < NumClients; c++) begin
+      if (dump_load[c]) begin
+        dump_record_q[c][dump_tail_q[c]] <= dump_record(
+            dump_header, dump_i.corr, dump_i.taps_n, dump_i.trk.pilot
+        );
+        dump_arm_q[c][dump_tail_q[c]] <= dump_i.corr[DataArm];
+      end
       if (event_load[c]) begin
         event_q[c] <= evt_i;
       end
@@ -456,6 +485,15 @@ module sx_port_rec
   `SX_ASSERT(PopOnlyWhenValid, (head_pop_i & ~head_valid_o) == '0)
   `SX_ASSERT(OneSlotLeavesPerClient,
              (leave_event & leave_dump) == '0 && (leave_trk & leave_srch) == '0)
+  for (genvar c = 0; c < NumClients; c++) begin : g_dump_check
+    `SX_ASSERT(DumpQueueBounded, dump_count_q[c] <= DumpFull)
+    `SX_ASSERT(EventAfterQueuedDumps, dumps_ahead_q[c] <= dump_count_q[c])
+    `SX_ASSERT(PartOnlyOfPair, dump_part_q[c] |-> dump_mine[c] && dump_head_two[c])
+    `SX_ASSERT(PairStaysTogether, dump_part_q[c] && fifo_ready[c] |-> leave_dump[c])
+    `SX_ASSERT(
+        DumpQueueOrder,
+        dump_mine[c] |-> dump_head_q[c] == (dump_tail_q[c] ^ (dump_count_q[c] == DumpCountW'(1))))
+  end
   `SX_ASSERT(TrackingHeld, trk_valid_i && !trk_ready_o |=> trk_valid_i && $stable(trk_i))
   `SX_ASSERT(SearchHeld, srch_valid_i && !srch_ready_o |=> srch_valid_i && $stable(srch_i))
   `SX_ASSERT(TrackingGapClear, trk_valid_i |-> !trk_i.data[RecGapBit])

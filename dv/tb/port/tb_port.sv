@@ -1938,6 +1938,7 @@ module tb_port;
 
   `include "tb_port_tick.svh"
   `include "tb_port_lost.svh"
+  `include "tb_port_pace.svh"
 
   // Test
 
@@ -2002,6 +2003,7 @@ module tb_port;
       share_phase(weights[round][0] == 0 ? 1 : weights[round][0],
                   weights[round][1] == 0 ? 1 : weights[round][1]);
       latency_phase();
+      visit_pace_phase();
       if (trace) begin
         $display("%0d: tick registers", cycle);
       end
@@ -2059,6 +2061,9 @@ module tb_port;
           "client 1 holds all 16 credits",
           "several bursts outstanding",
           "halt with bursts outstanding",
+          "visit pace: no drop",
+          "visit pace: every record read",
+          "dump queue overflow counted",
           "tick register",
           "tick store read",
           "tick done",

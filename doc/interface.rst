@@ -450,6 +450,17 @@ meet are served in either order, each with its own answer. Within one port
 accesses run one at a time, so a submit always carries every staging write
 that was answered before it.
 
+The search engine runs one job at a time and shares its datapath between the
+clients by weighted deficit round robin with the weights of PART_SEARCH_W (0
+counts as 1). A job is charged its price in core cycles when it starts, and
+gets back the price of the stages that did not run (refinement and fine
+frequency without a detection, everything not yet started after a cancel)
+when its record is made. While both clients keep jobs queued, client ``c``
+therefore gets ``W_c / (W_0 + W_1)`` of the datapath's cycles, and a job
+queued by a client with nothing else queued or running starts when the job in
+service ends. :doc:`search` gives the prices and the order of the updates.
+Software sees neither the price nor the deficits.
+
 For example, client 1 with ALLOC_CODE 4096 may submit a 1,023-chip code at
 base 4064, which ends exactly at the partition end, but a base of 4065 is
 refused with outcome 3. With ``code_split`` 28672, the engine sees base 32736.

@@ -65,58 +65,106 @@ leave lowest client and slot first.
 Job cost and round robin
 ------------------------
 
-A job's cost is counted in grid steps of one Doppler bin, one block of 64 code
-phases and one millisecond, which take 10,230 cycles each. Every pass also
-spends ``63 * step + 100`` cycles filling the replica delay line and setting
-up, which we charge in 1/64 of a step. With ``cells = bins * ceil(phases /
-64)`` and the step in decimated samples:
+The round robin shares the datapath in core cycles. Every job is priced by
+its stages when it is queued, charged that price when it is dispatched, and
+refunded at its end for the stages that did not start. Each client's deficit
+therefore follows the cycles that its jobs held the engine, whatever their
+size and whether they detect.
 
-=============  ================================================================
-term           value
-=============  ================================================================
-per pass       ``p = ceil((63 * step + 100) * 205 / 2^15)``, in 1/64 step
-fill           ``ceil((cells + 4) * p / 64)``
-cost           ``cells * sums + 32 + fill + (448 if it captures)``
-=============  ================================================================
+A stage is priced at the cycles that the datapath spends on it (see
+:doc:`search_core`). With ``M`` sums, a step of ``s`` decimated samples and
+``cells = bins * ceil(phases / 64)``:
 
-The 448 steps stand for the 4.58 M-cycle capture and the 32 for refinement
-and fine frequency. The ``cells + 4`` passes are the grid, three refinement
-passes and the fine pass, and ``205 / 2^15`` is ``64 / 10,230`` to within
-0.002%. For example, a job of 5 bins, 256 phases and 2 sums at step 2 has
-20 cells, ``p = ceil(226 * 205 / 32,768) = 2`` (rounded up from 1.41),
-a fill of ``ceil(24 * 2 / 64) = 1`` and a cost of 73 without a capture. A
-maximal job (41 bins, 2,048 phases, 8 sums, step 255, capture) has ``p =
-102`` and a fill of 2,098 steps, so it costs 13,074 steps, about 134 M cycles.
-A client's quantum is its weight times 13,074, with a weight of zero taken as
-one, so every quantum covers a maximal job.
+===============  ==================================  ==========================================
+stage            price in cycles                     work
+===============  ==================================  ==========================================
+job              ``J = 200``                         issue, grid drain, threshold test, result
+capture          ``C = 4,583,040``                   81,840 tap samples at one per 56 cycles
+grid pass        ``P = 10,230 M + 63 s + 100``       ``M`` ms, the delay-line fill and set-up
+grid             ``cells * P``                       one pass per bin and block
+refinement       ``R = 3 P + 250``                   three passes, drain and quadratic
+fine frequency   ``F = 83,140``                      8 ms pass, set-up, FFT and interpolation
+===============  ==================================  ==========================================
+
+The queue stores ``cells * P + R``, plus ``F`` when the fine-frequency flag is
+set, and the pick adds ``J``, and ``C`` when the job captures. The fine pass
+correlates at tap 0 only, so it has no delay-line fill. Its 100 cycles of
+set-up and the 1,200 cycles of the FFT stage make up ``F = 81,840 + 1,300``.
+The hand-over is not priced, because it runs only for a detection that asks
+for it and its commands take a few hundred cycles.
+
+For example, a job of 5 bins, 256 phases and 2 sums at a step of 2 that
+reuses the snapshot has 20 cells and ``P = 20,460 + 126 + 100 = 20,686``. Its
+grid is 413,720 cycles and its refinement 62,308, so it is charged 476,228
+cycles at dispatch. A maximal job (41 bins, 2,048 phases, 8 sums, step 255,
+fine frequency and a capture) has ``P = 98,005`` and costs 128,582,560 +
+294,265 + 83,140 + 200 + 4,583,040 = 133,543,205 cycles (233 ms). A
+client's quantum is its weight times 133,543,205, with a weight of zero taken
+as one, so every quantum covers a maximal job.
+
+The datapath tells the round robin when each grid pass, the refinement and
+the fine pass start. At the job's end the client gets back the price of every
+stage that did not start:
+
+* a job without a detection gets back ``R``, and ``F`` if it asked for fine
+  frequency;
+* a cancelled job gets back every grid pass that had not started, and
+  ``R`` and ``F`` unless they had started;
+* a snapshot cut during the capture ends the job before its first pass, so
+  everything but ``J`` and ``C`` comes back.
+
+A stage that has started is charged in full, even when a cancel stops it
+early. ``J`` and ``C`` are never refunded. A queued job that is cancelled is
+never charged. The 476,228-cycle job above keeps its whole charge when it
+detects, and gets 62,308 cycles back when it does not. A maximal job without
+a detection is charged 133,165,800 cycles in the end.
 
 The queue prices a new job in a pipeline of six cycles after the submit and
-stores the cost with the job. The job cannot become its client's head before
+stores the price with the job. The job cannot become its client's head before
 then, so for the round robin a job counts as queued six cycles after its
-submit is accepted. The cost of a served job is taken off the deficit in the
-cycle after the pick, while the job is being issued.
+submit is accepted.
 
 Each client has a signed deficit, zero after reset. The rules are:
 
 * At a pick, the client that was not served last is offered the turn first.
-  The first backlogged client whose deficit is not negative is served, and
-  the job's cost is subtracted from its deficit.
+  The first backlogged client whose deficit is not negative is served.
 * If no backlogged client qualifies, every backlogged client gains its
   quantum, and the pick is tried again in the next cycle.
-* A client whose queue empties with that dispatch keeps a negative deficit
-  but loses a positive one.
-* At every job end, each client with nothing queued pays off one quantum of
-  debt, never going above zero.
+* In the cycle after the pick, the job's whole price is taken off the
+  client's deficit. A client whose queue empties with that dispatch keeps a
+  negative deficit but loses a positive one.
+* In the cycle in which the job ends (its record is taken into the output
+  register), its refund is added to its client's deficit.
+* In the next cycle, each client with nothing queued pays off one quantum of
+  debt and loses any credit, so its deficit becomes ``min(0, deficit +
+  quantum)``.
+* The next pick is made in the cycle after that.
+
+No pick is made in the cycle of a job end or in the cycle after it, so every
+pick sees the refund and the pay-off of the job before it. This matters when
+the turn goes to the other client. Say client 0's job of 476,228 cycles ends
+without a detection while client 0 is at -40,000 after its charge and client
+1 at -5,000, both with jobs queued. The refund lifts client 0 to 22,308 first.
+Client 1 is offered the turn but is in debt, so client 0 is served again and
+nobody gains a quantum. Had the pick come before the refund, both clients
+would have gained their quantum and client 1 would have been served.
 
 A flooder that resubmits after each dispatch is never idle at a job end, so
 it never sheds its debt. A client that queues a job while it has nothing else
 queued or running has paid its debt at the last job end, so its job starts as
 soon as the job in service ends, that is within one maximal job.
 
-For example, with weights 1 and 1 and both clients backlogged with jobs of
-cost 6,000, client 0 is served (deficit -6,000), then client 1 (-6,000). Both
-now gain 13,074 (7,074 each), client 0 is served (1,074), then client 1, and
-so on.
+For example, with weights 1 and 1 and both clients backlogged with jobs
+charged 60,000,000 cycles that detect, client 0 is served (deficit
+-60,000,000), then client 1 (-60,000,000). Both now gain 133,543,205
+(73,543,205 each), client 0 is served (13,543,205), then client 1, and so on.
+If client 1's jobs find nothing and each gets 10,000,000 back, its deficit
+falls by 50,000,000 per job instead of 60,000,000, so in the long run it runs
+six jobs for every five of client 0's and both use the same number of cycles.
+
+The deficits are 36 bits wide and never leave ``[-133,543,205, 255 *
+133,543,205]``. Every update is one add of 36 bits in its own cycle: the
+charge, the refund, the pay-off and the quantum never meet.
 
 Snapshot tags
 -------------

@@ -72,6 +72,7 @@ module sx_search
   logic [NumClients-1:0][SearchSlotW-1:0] head_slot;
   srch_job_t [NumClients-1:0] head_job;
   cost_t [NumClients-1:0] head_cost;
+  pass_cost_t [NumClients-1:0] head_pass;
   cost_t [NumClients-1:0] pick_cost;
   logic [NumClients-1:0] head_capture;
   logic dispatch;
@@ -90,6 +91,8 @@ module sx_search
   logic core_cancel;
   logic core_done;
   core_result_t core_result;
+  logic stage_valid;
+  stage_e stage;
   logic sub_valid;
   logic [5:0] sub_index;
   logic signed [SubW-1:0] sub_i;
@@ -126,6 +129,7 @@ module sx_search
       .head_slot_o      (head_slot),
       .head_job_o       (head_job),
       .head_cost_o      (head_cost),
+      .head_pass_o      (head_pass),
       .dispatch_i       (dispatch),
       .dispatch_client_i(dispatch_client),
       .finish_i         (finish),
@@ -143,7 +147,7 @@ module sx_search
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       head_capture[c] = !head_job[c].reuse || !tag_valid_q || tag_client_q != 1'(c);
-      pick_cost[c] = head_cost[c] + (head_capture[c] ? CostW'(CaptureCost) : '0);
+      pick_cost[c] = head_cost[c] + CostW'(head_capture[c] ? JobPrice + CapturePrice : JobPrice);
     end
   end
 
@@ -154,6 +158,10 @@ module sx_search
       .backlog_i     (head_valid),
       .more_i        (head_more),
       .cost_i        (pick_cost),
+      .price_i       (head_cost),
+      .pass_i        (head_pass),
+      .stage_valid_i (stage_valid),
+      .stage_i       (stage),
       .boundary_i    (finish),
       .pick_i        (state_q == RunIdle),
       .grant_o       (dispatch),
@@ -172,6 +180,8 @@ module sx_search
       .cancel_i        (core_cancel),
       .done_valid_o    (core_done),
       .done_o          (core_result),
+      .stage_valid_o   (stage_valid),
+      .stage_o         (stage),
       .sub_valid_o     (sub_valid),
       .sub_index_o     (sub_index),
       .sub_i_o         (sub_i),

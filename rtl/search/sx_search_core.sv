@@ -22,6 +22,9 @@ module sx_search_core
     input  logic                         cancel_i,
     output logic                         done_valid_o,
     output core_result_t                 done_o,
+    // stage starts, for the job price refund
+    output logic                         stage_valid_o,
+    output stage_e                       stage_o,
     // fine-frequency sub-blocks
     output logic                         sub_valid_o,
     output logic         [          5:0] sub_index_o,
@@ -92,6 +95,8 @@ module sx_search_core
   logic [1:0] refine_left_q;
   logic done_q;
   core_result_t result_q;
+  logic stage_valid_q;
+  stage_e stage_q;
 
   // Pass parameters
   logic [2:0] pass_kind_q;
@@ -325,6 +330,23 @@ module sx_search_core
           end
         endcase
       end
+    end
+  end
+
+  // Stage starts
+  // Every grid pass, the first refinement pass and the fine pass are reported.
+  // A launch that meets a cancel never starts, so it is not reported.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_q <= StageGrid;
+    end else begin
+      stage_valid_q <= launch && !abort && (state_q != StRefine || refine_left_q == 2'd3);
+      unique case (state_q)
+        StGrid:   stage_q <= StageGrid;
+        StRefine: stage_q <= StageRefine;
+        default:  stage_q <= StageFine;
+      endcase
     end
   end
 
@@ -619,6 +641,8 @@ module sx_search_core
   assign job_ready_o = state_q == StIdle;
   assign done_valid_o = done_q;
   assign done_o = result_q;
+  assign stage_valid_o = stage_valid_q;
+  assign stage_o = stage_q;
 
   `SX_ASSERT(
       ReuseOwnSnapshot,
@@ -630,6 +654,7 @@ module sx_search_core
   `SX_ASSERT(OneResultPerJob, job_valid_i && job_ready_o |=> !job_ready_o until done_q)
   `SX_ASSERT(LaunchWhenIdle, launch |-> pass_idle)
   `SX_ASSERT(ResultFromIdle, done_q |-> state_q == StIdle)
+  `SX_ASSERT(StageBeforeResult, stage_valid_o |-> !done_q && !job_ready_o)
   `SX_ASSERT(
       SamplesOnlyInPasses,
       fresh_q |-> state_q inside {StGrid, StGridDrain, StRefine, StRefineDrain, StFine, StFineDrain})

@@ -23,29 +23,36 @@ package sx_search_pkg;
     logic [7:0]         capture;       // capture number of the snapshot searched
   } core_result_t;
 
-  // Job cost in grid steps of one bin, one 64-phase block and one millisecond
-  // (10,230 cycles). A capture costs 448 steps and refinement with the fine
-  // stage 32. Every pass also fills the replica delay line, 63 * step + 100
-  // cycles, charged in 1/64 steps through the scale 205 / 2^15, which is 64 /
-  // 10,230 to five digits. A maximal job at step 255 costs 13,074 steps and is
-  // also the quantum unit.
-  localparam int unsigned CostW = 14;
-  localparam int unsigned CaptureCost = 448;
-  localparam int unsigned FinishCost = 32;
-  localparam int unsigned FinishPasses = 4;
-  localparam int unsigned FillSetup = 100;
-  localparam int unsigned FillScale = 205;
-  localparam int unsigned FillShift = 15;
-  localparam int unsigned FillFraction = 64;
-  localparam int unsigned MaxPerPass =
-      ((63 * 255 + FillSetup) * FillScale + (1 << FillShift) - 1) >> FillShift;
-  localparam int unsigned MaxFillCost =
-      ((41 * 32 + FinishPasses) * MaxPerPass + FillFraction - 1) / FillFraction;
-  localparam int unsigned MaxJobCost = 41 * 32 * 8 + CaptureCost + FinishCost + MaxFillCost;
-  localparam int unsigned DeficitW = 24;
+  // Job price in core cycles, stage by stage as the datapath spends them. A
+  // grid or refinement pass is the sums of 10,230 samples, the delay-line
+  // fill of 63 steps and 100 cycles of set-up. The job itself takes 200 for
+  // the issue, grid drain, threshold and result, the refinement 250 beyond its
+  // passes for the drain and quadratic, and fine frequency its 8 ms pass, the
+  // set-up and the FFT stage. A capture is 81,840 tap samples at 56 cycles.
+  localparam int unsigned MsCycles = 10230;
+  localparam int unsigned FillTaps = 63;
+  localparam int unsigned PassSetup = 100;
+  localparam int unsigned JobPrice = 200;
+  localparam int unsigned RefineSetup = 250;
+  localparam int unsigned FinePrice = 8 * MsCycles + PassSetup + 1200;
+  localparam int unsigned CapturePrice = SnapSamples * 56;
+  localparam int unsigned MaxPassCost = 8 * MsCycles + FillTaps * 255 + PassSetup;
+  localparam int unsigned MaxJobCost = JobPrice + CapturePrice + (41 * 32 + 3) * MaxPassCost +
+      RefineSetup + FinePrice;
+  localparam int unsigned CostW = 27;
+  localparam int unsigned PassCostW = 17;
+  localparam int unsigned DeficitW = 36;
 
   typedef logic [CostW-1:0] cost_t;
+  typedef logic [PassCostW-1:0] pass_cost_t;
   typedef logic signed [DeficitW-1:0] deficit_t;
+
+  // Stages that the datapath reports as they start, for the refund
+  typedef enum logic [1:0] {
+    StageGrid   = 2'd0,
+    StageRefine = 2'd1,
+    StageFine   = 2'd2
+  } stage_e;
 
   // Slot states of the job queues
   typedef enum logic [1:0] {

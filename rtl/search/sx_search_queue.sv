@@ -1,7 +1,7 @@
 // Job queues of both clients, eight slots each. Submit takes the lowest free
 // slot, and an age matrix per client gives the oldest queued job as the head.
 // A new job is priced in a six-stage pipeline and can only become the head
-// once its cost is stored. A cancelled queued job stays in its slot until its
+// once its price and pass cost are stored. A cancelled queued job stays in its slot until its
 // record has gone out, and the running job keeps its slot until the top frees
 // it.
 
@@ -11,40 +11,40 @@ module sx_search_queue
   import sx_pkg::*;
   import sx_search_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         req_valid_i,
-    output logic                                         req_ready_o,
-    input  srch_req_t                                    req_i,
-    output logic                                         rsp_valid_o,
-    output srch_rsp_t                                    rsp_o,
-    output logic      [ NumClients-1:0][SearchSlots-1:0] queued_o,
-    output logic      [ NumClients-1:0]                  head_valid_o,
-    output logic      [ NumClients-1:0]                  head_more_o,
-    output logic      [ NumClients-1:0][SearchSlotW-1:0] head_slot_o,
-    output srch_job_t [ NumClients-1:0]                  head_job_o,
-    output cost_t     [ NumClients-1:0]                  head_cost_o,
-    input  logic                                         dispatch_i,
-    input  logic                                         dispatch_client_i,
-    input  logic                                         finish_i,
-    input  logic                                         finish_client_i,
-    input  logic      [SearchSlotW-1:0]                  finish_slot_i,
-    output logic                                         cancel_run_o,
-    output logic                                         drop_valid_o,
-    output logic                                         drop_client_o,
-    output logic      [SearchSlotW-1:0]                  drop_slot_o,
-    output srch_job_t                                    drop_job_o,
-    input  logic                                         drop_take_i
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          req_valid_i,
+    output logic                                          req_ready_o,
+    input  srch_req_t                                     req_i,
+    output logic                                          rsp_valid_o,
+    output srch_rsp_t                                     rsp_o,
+    output logic       [ NumClients-1:0][SearchSlots-1:0] queued_o,
+    output logic       [ NumClients-1:0]                  head_valid_o,
+    output logic       [ NumClients-1:0]                  head_more_o,
+    output logic       [ NumClients-1:0][SearchSlotW-1:0] head_slot_o,
+    output srch_job_t  [ NumClients-1:0]                  head_job_o,
+    output cost_t      [ NumClients-1:0]                  head_cost_o,
+    output pass_cost_t [ NumClients-1:0]                  head_pass_o,
+    input  logic                                          dispatch_i,
+    input  logic                                          dispatch_client_i,
+    input  logic                                          finish_i,
+    input  logic                                          finish_client_i,
+    input  logic       [SearchSlotW-1:0]                  finish_slot_i,
+    output logic                                          cancel_run_o,
+    output logic                                          drop_valid_o,
+    output logic                                          drop_client_o,
+    output logic       [SearchSlotW-1:0]                  drop_slot_o,
+    output srch_job_t                                     drop_job_o,
+    input  logic                                          drop_take_i
 );
 
   localparam int unsigned BlockPhasesW = 6;
   localparam int unsigned PriceStages = 6;
   localparam int unsigned CellsW = 11;
   localparam int unsigned FillCyclesW = 14;
-  localparam int unsigned FillUnitsW = 22;
-  localparam int unsigned PerPassW = 7;
-  localparam int unsigned FillRawW = 18;
-  localparam int unsigned FillW = 12;
+  localparam int unsigned SplitW = 9;
+  localparam int unsigned FinishW = 20;
+  localparam int unsigned FlagDelay = 4;
 
   typedef struct packed {
     logic                   valid;
@@ -56,6 +56,7 @@ module sx_search_queue
   slot_state_e [NumClients-1:0][SearchSlots-1:0] state_d;
   srch_job_t [NumClients-1:0][SearchSlots-1:0] job_q;
   cost_t [NumClients-1:0][SearchSlots-1:0] cost_q;
+  pass_cost_t [NumClients-1:0][SearchSlots-1:0] pass_q;
   logic [NumClients-1:0][SearchSlots-1:0][SearchSlots-1:0] older_q;
   logic [NumClients-1:0][SearchSlots-1:0][SearchSlots-1:0] older_d;
   logic ready_q;
@@ -116,6 +117,7 @@ module sx_search_queue
       head_more_o[c] = (ready[c] & (ready[c] - 1'b1)) != '0;
       head_job_o[c]  = job_q[c][head_slot_o[c]];
       head_cost_o[c] = cost_q[c][head_slot_o[c]];
+      head_pass_o[c] = pass_q[c][head_slot_o[c]];
     end
   end
 
@@ -132,27 +134,30 @@ module sx_search_queue
   end
 
   // Job pricing
-  // The cost is the grid cells times the sums, plus the finish steps, plus
-  // the delay-line fill of every pass in 1/64 steps, rounded up. Each stage
-  // holds at most one small multiply or one add.
+  // The stored price is the grid passes, the refinement and, with the flag,
+  // fine frequency. The pick adds the job and capture prices. The 11 x 17 bit
+  // grid product is taken in two halves so that each stage holds one small
+  // multiply or one add.
   price_tag_t [PriceStages-1:0] price_q;
   logic [6:0] bins_q;
   logic [BlockPhasesW-1:0] blocks_q;
-  logic [3:0] sums1_q;
+  logic [3:0] sums_q;
   logic [7:0] step_q;
-  logic [CellsW-1:0] cells_q;
+  logic [FlagDelay-1:0] fine_q;
+  logic [CellsW-1:0] cells2_q;
+  pass_cost_t sum_cycles_q;
   logic [FillCyclesW-1:0] fill_cycles_q;
-  logic [3:0] sums2_q;
-  cost_t base3_q;
-  logic [CellsW-1:0] passes3_q;
-  logic [FillUnitsW-1:0] fill_units_q;
-  cost_t base4_q;
-  logic [CellsW-1:0] passes4_q;
-  logic [PerPassW-1:0] per_pass_q;
-  cost_t base5_q;
-  logic [FillRawW-1:0] fill_raw_q;
-  cost_t base6_q;
-  logic [FillW-1:0] fill_q;
+  logic [CellsW-1:0] cells3_q;
+  pass_cost_t pass3_q;
+  logic [CellsW+SplitW-1:0] grid_low_q;
+  logic [CellsW+PassCostW-SplitW-1:0] grid_high_q;
+  logic [FinishW-1:0] refine_q;
+  pass_cost_t pass4_q;
+  cost_t grid_q;
+  logic [FinishW-1:0] finish_q;
+  pass_cost_t pass5_q;
+  cost_t price6_q;
+  pass_cost_t pass6_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,26 +176,32 @@ module sx_search_queue
   always_ff @(posedge clk_i) begin
     bins_q <= 7'(req_i.job.bins_m1) + 1'b1;
     blocks_q <= BlockPhasesW'(req_i.job.phases_m1[10:6]) + 1'b1;
-    sums1_q <= 4'(req_i.job.noncoh_m1) + 1'b1;
+    sums_q <= 4'(req_i.job.noncoh_m1) + 1'b1;
     step_q <= req_i.job.step;
+    fine_q <= {fine_q[FlagDelay-2:0], req_i.job.fine};
 
-    cells_q <= CellsW'(bins_q * blocks_q);
-    fill_cycles_q <= (FillCyclesW'(step_q) << 6) - FillCyclesW'(step_q) + FillCyclesW'(FillSetup);
-    sums2_q <= sums1_q;
+    // Cells, sample cycles and fill
+    cells2_q <= CellsW'(bins_q * blocks_q);
+    sum_cycles_q <= PassCostW'(sums_q * PassCostW'(MsCycles));
+    fill_cycles_q <= (FillCyclesW'(step_q) << 6) - FillCyclesW'(step_q) + FillCyclesW'(PassSetup);
 
-    base3_q <= CostW'(cells_q * sums2_q) + CostW'(FinishCost);
-    passes3_q <= cells_q + CellsW'(FinishPasses);
-    fill_units_q <= FillUnitsW'(fill_cycles_q * FillUnitsW'(FillScale));
+    // One pass
+    cells3_q <= cells2_q;
+    pass3_q <= sum_cycles_q + PassCostW'(fill_cycles_q);
 
-    base4_q <= base3_q;
-    passes4_q <= passes3_q;
-    per_pass_q <= PerPassW'((fill_units_q + FillUnitsW'((1 << FillShift) - 1)) >> FillShift);
+    // Grid halves and three refinement passes
+    grid_low_q <= cells3_q * pass3_q[SplitW-1:0];
+    grid_high_q <= cells3_q * pass3_q[PassCostW-1:SplitW];
+    refine_q <= FinishW'(pass3_q) + FinishW'({pass3_q, 1'b0});
+    pass4_q <= pass3_q;
 
-    base5_q <= base4_q;
-    fill_raw_q <= FillRawW'(passes4_q * per_pass_q);
+    // Grid, and the refinement with fine frequency
+    grid_q <= CostW'(grid_low_q) + CostW'({grid_high_q, SplitW'(0)});
+    finish_q <= refine_q + FinishW'(fine_q[FlagDelay-1] ? RefineSetup + FinePrice : RefineSetup);
+    pass5_q <= pass4_q;
 
-    base6_q <= base5_q;
-    fill_q <= FillW'((fill_raw_q + FillRawW'(FillFraction - 1)) >> $clog2(FillFraction));
+    price6_q <= grid_q + CostW'(finish_q);
+    pass6_q <= pass5_q;
   end
 
   // Requests, dispatch and release
@@ -276,7 +287,8 @@ module sx_search_queue
       job_q[req_i.client][free_slot] <= req_i.job;
     end
     if (price_q[PriceStages-1].valid) begin
-      cost_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] <= base6_q + CostW'(fill_q);
+      cost_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] <= price6_q;
+      pass_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] <= pass6_q;
     end
   end
 
@@ -321,9 +333,8 @@ module sx_search_queue
   `SX_ASSERT(
       PricedWhileQueued,
       price_q[PriceStages-1].valid |-> state_q[price_q[PriceStages-1].client][price_q[PriceStages-1].slot] == SlotQueued)
-  `SX_ASSERT(
-      CostInRange,
-      price_q[PriceStages-1].valid |-> 32'(base6_q) + 32'(fill_q) + CaptureCost <= MaxJobCost)
+  `SX_ASSERT(CostInRange,
+             price_q[PriceStages-1].valid |-> 32'(price6_q) + JobPrice + CapturePrice <= MaxJobCost)
   `SX_ASSERT(FinishRunning, finish_i |-> state_q[finish_client_i][finish_slot_i] == SlotRunning)
   `SX_ASSERT(OneRunning, $onehot0(running))
   `SX_ASSERT(ResponseFollowsRequest, accept |=> rsp_valid_o)

@@ -24,6 +24,7 @@ module tb_search;
     model_slot_e state;
     srch_job_t   job;
     longint      submitted;
+    longint      queued_at;
     logic        cancel_sent;
   } model_entry_t;
 
@@ -100,6 +101,20 @@ module tb_search;
   int last_client;
   longint served_cost[NumClients];
   int served_jobs[NumClients];
+  longint engine_cycles[NumClients];
+  int ended_jobs[NumClients];
+  longint running_since;
+  longint running_cost;
+  int victim;
+  longint victim_wait_max;
+  int deficit_checks;
+
+  // Round marks: the cycles and jobs of each client when both gained a quantum
+  typedef struct {
+    longint cycles[NumClients];
+    int     jobs[NumClients];
+  } round_mark_t;
+  round_mark_t rounds[$];
   int running_client;
   int running_slot;
   logic running;
@@ -295,17 +310,41 @@ module tb_search;
       for (int c = 0; c < NumClients; c++) begin
         if (backlogged(c)) deficit[c] += quantum(c);
       end
+      rounds.push_back('{cycles: engine_cycles, jobs: ended_jobs});
     end
     return -1;
   endfunction
 
-  function automatic void boundary();
+  // Job end: the refund of the job that ended, then the idle clients' pay-off
+  function automatic void boundary(int owner, srch_job_t job, stages_t started);
+    deficit[owner] += model_refund(job, started);
     for (int c = 0; c < NumClients; c++) begin
       if (!backlogged(c)) begin
         deficit[c] = deficit[c] + quantum(c) < 0 ? deficit[c] + quantum(c) : 0;
       end
     end
   endfunction
+
+  // The deficits against the model, half a cycle after the bench has applied
+  // a charge or a job end, when the round robin has taken it too
+  task automatic check_deficits(string when);
+    longint expected[NumClients] = deficit;
+    fork
+      begin
+        @(negedge clk);
+        for (int c = 0; c < NumClients; c++) begin
+          check(longint'(dut.u_wdrr.deficit_q[c]) == expected[c], $sformatf(
+                "client %0d deficit %0d %s, model %0d",
+                c,
+                longint'(dut.u_wdrr.deficit_q[c]),
+                when,
+                expected[c]
+                ));
+        end
+        deficit_checks++;
+      end
+    join_none
+  endtask
 
   // Dispatch checks, seen when the stand-in takes a job
   always @(posedge clk) begin
@@ -330,21 +369,28 @@ module tb_search;
               "deficit round robin chose client %0d, model %0d", c, expected));
       end
       begin
-        automatic int cost = model_cost(s.job, s.capture);
+        automatic longint cost = model_cost(s.job, s.capture);
         if (strict_wdrr) begin
           deficit[c] -= cost;
           if (queued_count(c) == 1 && deficit[c] > 0) deficit[c] = 0;
           last_client = c;
+          check_deficits("after the charge");
         end
         served_cost[c] += cost;
         served_jobs[c]++;
+        running_cost = cost;
       end
       if (latency_watch && c == 1) begin
-        automatic longint waited = cycle - latency_submit;
+        automatic longint waited = model_virtual - latency_submit;
         if (waited > latency_max) latency_max = waited;
         check(waited <= latency_bound, $sformatf("victim job waited %0d cycles", waited));
         latency_watch = 1'b0;
       end
+      if (c == victim) begin
+        automatic longint waited = model_virtual - slots[c][slot].queued_at;
+        if (waited > victim_wait_max) victim_wait_max = waited;
+      end
+      running_since = model_virtual;
       slots[c][slot].state = ModelRunning;
       running = 1'b1;
       running_client = c;
@@ -385,7 +431,13 @@ module tb_search;
       // A slot can only free up while the request waits, never fill
       check(free_slot < 0 || int'(a.slot) <= free_slot, "submit did not take the lowest free slot");
       check(slots[c][a.slot].state == ModelFree, "submit took a slot the model holds");
-      slots[c][a.slot] = '{state: ModelQueued, job: job, submitted: cycle, cancel_sent: 1'b0};
+      slots[c][a.slot] = '{
+          state: ModelQueued,
+          job: job,
+          submitted: cycle,
+          queued_at: model_virtual,
+          cancel_sent: 1'b0
+      };
       slot = int'(a.slot);
     end else begin
       check(a.status == JobQueueFull, "submit refused with a status other than queue full");
@@ -609,11 +661,14 @@ module tb_search;
       end else if (e.state == ModelRunning && running && running_client == c &&
                    running_slot == slot) begin
         core_result_t r;
+        stages_t started;
         logic early_cancel;
+        started = '{passes: 0, refine: 1'b0, fine: 1'b0};
         if (model_results.size() == 0) begin
           fail("record of a running job ahead of its result");
         end else begin
           r = model_results.pop_front();
+          started = model_stages.pop_front();
           early_cancel = r.cancelled;
           check(d[5] == r.detected && d[7] == r.invalid_snap, "detected or invalid flag wrong");
           check(d[6] == (r.cancelled || e.cancel_sent), "cancelled flag wrong");
@@ -656,7 +711,12 @@ module tb_search;
         end
         running = 1'b0;
         lane_log.delete();
-        if (strict_wdrr) boundary();
+        engine_cycles[c] += model_virtual - running_since;
+        ended_jobs[c]++;
+        if (strict_wdrr) begin
+          boundary(c, e.job, started);
+          check_deficits("after the job end");
+        end
       end else begin
         fail($sformatf("record for slot %0d of client %0d, which holds no job", slot, c));
       end
@@ -698,9 +758,13 @@ module tb_search;
       deficit[c] = 0;
       served_cost[c] = 0;
       served_jobs[c] = 0;
+      engine_cycles[c] = 0;
+      ended_jobs[c] = 0;
     end
+    rounds.delete();
     model_jobs.delete();
     model_results.delete();
+    model_stages.delete();
     lane_log.delete();
     running = 1'b0;
     tag_valid = 1'b0;
@@ -859,11 +923,103 @@ module tb_search;
       repeat (50) @(posedge clk);
     end
     strict_wdrr = 1'b0;
-    share = real'(served_cost[1]) / real'(served_cost[0] + served_cost[1]);
+    share = real'(engine_cycles[1]) / real'(engine_cycles[0] + engine_cycles[1]);
     target = real'(w1) / real'(w0 + w1);
-    $display("flood %0d:%0d, steps %0d and %0d: client 1 share %f over %0d jobs, weight %f", w0,
-             w1, step0, step1, share, served_jobs[0] + served_jobs[1], target);
+    $display(
+        "flood %0d:%0d, steps %0d and %0d: client 1 share %f of engine cycles and %f of price over %0d jobs, weight %f",
+        w0, w1, step0, step1, share, real'(served_cost[1]) / real'(served_cost[0] + served_cost[1]),
+        ended_jobs[0] + ended_jobs[1], target);
     check(absolute(share - target) <= 0.05 * target, "client 1 share off its weight by over 5%");
+  endtask
+
+  // Small jobs of the victim: one bin mostly, and now and then 5 bins of 256
+  // phases and 2 sums, with fine frequency on some detecting ones
+  function automatic srch_job_t small_job(int c, logic detect, int n);
+    srch_job_t j;
+    j = make_job(c, detect && n % 16 == 5, 1'b0, 1'b1, detect, 0);
+    if (n % 4 == 3) begin
+      j.bins_m1   = 6'd4;
+      j.phases_m1 = 11'd255;
+      j.noncoh_m1 = 3'd1;
+      j.step      = 8'd2;
+    end else begin
+      j.bins_m1   = 6'd0;
+      j.phases_m1 = 11'($urandom_range(0, 63));
+      j.noncoh_m1 = 3'd0;
+      j.step      = 8'($urandom_range(1, 4));
+    end
+    return j;
+  endfunction
+
+  // Flooder jobs: larger grids that find nothing, except every fourth, which
+  // detects and hands over to one of two channels whose enables the flooder
+  // cycles. Medium jobs take 0.4 M to 14 M cycles, large ones 2.5 M to 41 M.
+  function automatic srch_job_t flooder_job(int c, int n, logic long_jobs);
+    srch_job_t j;
+    j = make_job(c, 1'b0, n % 4 == 0, 1'b1, n % 4 == 0, 0);
+    j.bins_m1 = long_jobs ? 6'($urandom_range(14, 29)) : 6'($urandom_range(4, 19));
+    j.phases_m1 = long_jobs ? 11'($urandom_range(1023, 2047)) : 11'($urandom_range(511, 1023));
+    j.noncoh_m1 = 3'($urandom_range(0, 3));
+    j.step = 8'($urandom_range(1, 32));
+    j.handover_chan = 7'(n % 2 + (c == 1 ? ChanSplit : 0));
+    return j;
+  endfunction
+
+  // Client 1 keeps three small jobs queued against client 0's flood. The
+  // shares are taken between the second and the last time both clients gained
+  // a quantum, so the window holds whole rounds of the round robin.
+  task automatic share_run(int w0, int w1, logic detect, logic long_jobs, int min_rounds,
+                           int min_jobs);
+    int slot;
+    int sent[NumClients] = '{0, 0};
+    longint toggle_at;
+    real share;
+    real target;
+    int window_jobs[NumClients];
+    longint window_cycles[NumClients];
+    weight[0] = 8'(w0);
+    weight[1] = 8'(w1);
+    reset_dut();
+    victim = 1;
+    victim_wait_max = 0;
+    strict_wdrr = 1'b1;
+    toggle_at = cycle;
+    forever begin
+      if (rounds.size() > min_rounds && rounds[$].jobs[1] - rounds[1].jobs[1] >= min_jobs) break;
+      while (queued_count(
+          0
+      ) < 4) begin
+        submit(0, flooder_job(0, sent[0], long_jobs), slot);
+        sent[0]++;
+      end
+      while (queued_count(
+          1
+      ) < 3) begin
+        submit(1, small_job(1, detect, sent[1]), slot);
+        sent[1]++;
+      end
+      if (cycle >= toggle_at && !(running && slots[running_client][running_slot].job.handover)) begin
+        automatic int chan = $urandom_range(0, 1);
+        lane_enabled[chan] = !lane_enabled[chan];
+        toggle_at = cycle + longint'($urandom_range(500, 5000));
+      end
+      repeat (4) @(posedge clk);
+    end
+    strict_wdrr = 1'b0;
+    for (int c = 0; c < NumClients; c++) begin
+      window_jobs[c]   = rounds[$].jobs[c] - rounds[1].jobs[c];
+      window_cycles[c] = rounds[$].cycles[c] - rounds[1].cycles[c];
+    end
+    share  = real'(window_cycles[1]) / real'(window_cycles[0] + window_cycles[1]);
+    target = real'(w1) / real'(w0 + w1);
+    $display(
+        "share %0d:%0d, victim %s, %s flooder: client 1 share %f over %0d rounds, %0d and %0d jobs, weight %f; worst start delay %0d cycles",
+        w0, w1, detect ? "detecting" : "not detecting", long_jobs ? "large" : "medium", share,
+        rounds.size() - 2, window_jobs[1], window_jobs[0], target, victim_wait_max);
+    check(absolute(share - target) <= 0.05 * target, "client 1 share off its weight by over 5%");
+    check(victim_wait_max <= model_max_cost(), $sformatf(
+          "a victim job started %0d cycles after it was queued", victim_wait_max));
+    victim = -1;
   endtask
 
   // A client flooding with large jobs and an idle one that now and then
@@ -873,7 +1029,7 @@ module tb_search;
     weight[0] = 8'd1;
     weight[1] = 8'd1;
     reset_dut();
-    latency_bound = longint'(model_max_cost()) * CyclesPerStep + 4000;
+    latency_bound = model_max_cost() + 4000;
     latency_max   = 0;
     while (served_jobs[1] < jobs) begin
       while (queued_count(0) < 6) submit(0, make_job(0, 0, 0, 1, 1, 1), slot);
@@ -883,7 +1039,7 @@ module tb_search;
               0, 20
           ) == 0) begin
         submit(1, make_job(1, 0, 0, 0, 1, 2), slot);
-        latency_submit = cycle;
+        latency_submit = model_virtual;
         latency_watch  = 1'b1;
       end
       repeat (100) @(posedge clk);
@@ -892,7 +1048,7 @@ module tb_search;
   endtask
 
   initial begin
-    string phase;
+    string runs;
     errors = 0;
     checks = 0;
     part = '0;
@@ -907,7 +1063,11 @@ module tb_search;
     enable_refuse_percent = 30;
     strict_wdrr = 1'b0;
     latency_watch = 1'b0;
+    victim = -1;
+    deficit_checks = 0;
     next_id = 16'd1;
+    runs = "control";
+    void'($value$plusargs("runs=%s", runs));
     for (int ch = 0; ch < NumChannels; ch++) begin
       lane_enabled[ch] = 1'b0;
       lane_closed[ch] = $urandom_range(0, 7) == 0;
@@ -917,28 +1077,41 @@ module tb_search;
     rst_n = 1'b0;
     reset_dut();
 
-    directed();
-    $display("random traffic");
-    random_traffic(120);
+    // Small victim jobs against a flooder, over whole rounds of the round robin
+    if (runs == "share_w1") begin
+      share_run(1, 1, 1'b1, 1'b0, 6, 200);
+      share_run(1, 1, 1'b0, 1'b0, 6, 200);
+    end else if (runs == "share_w3") begin
+      share_run(3, 1, 1'b1, 1'b1, 6, 200);
+      share_run(3, 1, 1'b0, 1'b1, 6, 200);
+    end else if (runs == "share_w3_wait") begin
+      share_run(3, 1, 1'b1, 1'b0, 6, 200);
+      share_run(3, 1, 1'b0, 1'b0, 6, 200);
+    end else begin
+      directed();
+      $display("random traffic");
+      random_traffic(120);
 
-    $display("reset under traffic");
-    begin
-      int slot;
-      for (int k = 0; k < 5; k++) submit(k % 2, make_job(k % 2, 1, 1, 0, 1, 0), slot);
-      repeat ($urandom_range(100, 3000)) @(posedge clk);
+      $display("reset under traffic");
+      begin
+        int slot;
+        for (int k = 0; k < 5; k++) submit(k % 2, make_job(k % 2, 1, 1, 0, 1, 0), slot);
+        repeat ($urandom_range(100, 3000)) @(posedge clk);
+      end
+
+      flood(200, 1, 1);
+      flood(200, 3, 1);
+      flood(200, 1, 1, 255, 1);
+      victim_latency(12);
     end
 
-    flood(200, 1, 1);
-    flood(200, 3, 1);
-    flood(200, 1, 1, 255, 1);
-    victim_latency(12);
-
     $display("fine frequency: worst error %f Hz over %0d jobs", fine_worst, fine_checked);
-    $display("records %0d, fine %0d, hand-overs %0d (refused %0d), cancels %0d, checks %0d",
-             records_seen, fine_checked, handovers_checked, refusals_checked, cancels_checked,
-             checks);
+    $display(
+        "records %0d, fine %0d, hand-overs %0d (refused %0d), cancels %0d, deficit checks %0d, checks %0d",
+        records_seen, fine_checked, handovers_checked, refusals_checked, cancels_checked,
+        deficit_checks, checks);
     if (fine_checked == 0 || handovers_checked == 0 || refusals_checked == 0 ||
-        cancels_checked == 0)
+        (runs == "control" && cancels_checked == 0) || deficit_checks == 0)
       fail("a feature went unchecked");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");

@@ -4,8 +4,11 @@ package tb_search_pkg;
   import sx_pkg::*;
   import sx_search_pkg::*;
 
-  // Stand-in pace, cycles per cost step
-  localparam int CyclesPerStep = 2;
+  // The stand-in runs its stages on a virtual clock of core cycles and
+  // advances the bench clock by one cycle per Compress virtual cycles, so that
+  // runs of many quanta (133.5 M cycles each) fit in a unit test. Everything
+  // outside the stand-in runs at one virtual cycle per bench cycle.
+  localparam int Compress = 4096;
 
   typedef struct {
     srch_job_t job;
@@ -14,29 +17,61 @@ package tb_search_pkg;
     longint    start;
   } started_t;
 
+  // Stages the stand-in started for one job, sent with its result
+  typedef struct {
+    int passes;
+    bit refine;
+    bit fine;
+  } stages_t;
+
   started_t model_jobs[$];
   core_result_t model_results[$];
+  stages_t model_stages[$];
   int model_cancelled;
   longint model_now;
+  longint model_virtual;
 
-  // Job cost as the search documentation defines it, fill included
-  function automatic int model_cost(srch_job_t job, logic capture);
-    int blocks = int'(job.phases_m1) / 64 + 1;
-    int cells = (int'(job.bins_m1) + 1) * blocks;
-    int per_pass = ((63 * int'(job.step) + 100) * 205 + 32767) / 32768;
-    int fill = ((cells + 4) * per_pass + 63) / 64;
-    int cost = cells * (int'(job.noncoh_m1) + 1) + 32 + fill;
-    return capture ? cost + 448 : cost;
+  // One grid or refinement pass, priced as the search documentation defines it
+  function automatic longint model_pass(srch_job_t job);
+    return longint'(10230) * (longint'(job.noncoh_m1) + 1) + 63 * longint'(job.step) + 100;
   endfunction
 
-  // Largest job: 41 bins, 2,048 phases, 8 sums, step 255 and a capture
-  function automatic int model_max_cost();
+  function automatic longint model_cells(srch_job_t job);
+    return (longint'(job.bins_m1) + 1) * (longint'(job.phases_m1) / 64 + 1);
+  endfunction
+
+  function automatic longint model_refine(srch_job_t job);
+    return 3 * model_pass(job) + 250;
+  endfunction
+
+  localparam longint ModelFine = 83140;
+  localparam longint ModelJob = 200;
+  localparam longint ModelCapture = 4583040;
+
+  // Job price as the search documentation defines it
+  function automatic longint model_cost(srch_job_t job, logic capture);
+    longint cost = ModelJob + model_cells(job) * model_pass(job) + model_refine(job);
+    if (job.fine) cost += ModelFine;
+    return capture ? cost + ModelCapture : cost;
+  endfunction
+
+  // What the job gets back: every stage that did not start
+  function automatic longint model_refund(srch_job_t job, stages_t started);
+    longint back = (model_cells(job) - longint'(started.passes)) * model_pass(job);
+    if (!started.refine) back += model_refine(job);
+    if (job.fine && !started.fine) back += ModelFine;
+    return back;
+  endfunction
+
+  // Largest job: 41 bins, 2,048 phases, 8 sums, step 255, fine frequency and a capture
+  function automatic longint model_max_cost();
     srch_job_t job;
     job = '0;
     job.bins_m1 = 6'd40;
     job.phases_m1 = 11'd2047;
     job.noncoh_m1 = 3'd7;
     job.step = 8'd255;
+    job.fine = 1'b1;
     return model_cost(job, 1'b1);
   endfunction
 

@@ -47,6 +47,8 @@ module tb_search_core;
   logic [CodeAddrW-1:0] code_req_addr;
   logic code_rsp_valid;
   logic [CodeWordW-1:0] code_rsp_rdata;
+  logic stage_valid;
+  stage_e stage;
 
   sx_search_core dut (
       .clk_i           (clk),
@@ -59,6 +61,8 @@ module tb_search_core;
       .cancel_i        (cancel),
       .done_valid_o    (done_valid),
       .done_o          (done),
+      .stage_valid_o   (stage_valid),
+      .stage_o         (stage),
       .sub_valid_o     (sub_valid),
       .sub_index_o     (sub_index),
       .sub_i_o         (sub_i),
@@ -162,6 +166,72 @@ module tb_search_core;
       results_seen++;
       last_result = done;
       done_cycle  = cycle;
+    end
+  end
+
+  // Job time against the price of the search documentation. A job is timed
+  // from its acceptance, or from the end of its capture, to its result, less
+  // the cycles its passes stalled on the code memory. The price allows each
+  // pass 60 cycles of code memory latency, and the refinement the longest
+  // quadratic, so a job may take less than its price by those, and never
+  // more.
+  localparam longint PassSetup = 100;
+  localparam longint RefineSetup = 250;
+  localparam longint FineCore = 8 * 10230 + 100;
+  localparam longint JobPrice = 200;
+  longint job_from;
+  longint job_stalls;
+  int job_passes;
+  int stage_count[3];
+  srch_job_t timed_job;
+  int priced_jobs;
+  longint price_worst;
+
+  function automatic longint core_price(srch_job_t j, bit detected);
+    longint pass = 10230 * (longint'(j.noncoh_m1) + 1) + 63 * longint'(j.step) + PassSetup;
+    longint cells = (longint'(j.bins_m1) + 1) * (longint'(j.phases_m1) / 64 + 1);
+    longint price = JobPrice + cells * pass;
+    if (detected) price += 3 * pass + RefineSetup;
+    if (detected && j.fine) price += FineCore;
+    return price;
+  endfunction
+
+  always @(posedge clk) begin
+    if (job_valid && job_ready) begin
+      job_from = cycle;
+      job_stalls = 0;
+      job_passes = 0;
+      stage_count = '{0, 0, 0};
+      timed_job = job;
+    end
+    if (dut.state_q == StCapture) job_from = cycle + 1;
+    if (dut.pass_state_q == dut.PassRun && !dut.advance) job_stalls++;
+    if (dut.launch) job_passes++;
+    if (stage_valid) stage_count[int'(stage)]++;
+    if (rst_n && done_valid && !done.cancelled && !done.invalid_snap) begin
+      automatic longint spent = cycle - job_from - job_stalls;
+      automatic longint error = spent - core_price(timed_job, done.detected);
+      automatic longint below = 65 * longint'(job_passes) + 200;
+      automatic int cells = (int'(timed_job.bins_m1) + 1) * (int'(timed_job.phases_m1) / 64 + 1);
+      automatic bit fine = done.detected && timed_job.fine;
+      priced_jobs++;
+      if (stage_count[StageGrid] != cells || stage_count[StageRefine] != int'(done.detected) ||
+          stage_count[StageFine] != int'(fine)) begin
+        fail($sformatf(
+             "stages reported %0d, %0d and %0d for %0d cells, detected %0d, fine %0d",
+             stage_count[StageGrid],
+             stage_count[StageRefine],
+             stage_count[StageFine],
+             cells,
+             done.detected,
+             fine
+             ));
+      end
+      if ((error < 0 ? -error : error) > (price_worst < 0 ? -price_worst : price_worst))
+        price_worst = error;
+      if (error > 50 || error < -below) begin
+        fail($sformatf("job took %0d cycles beside its stalls, %0d off its price", spent, error));
+      end
     end
   end
 
@@ -373,6 +443,8 @@ module tb_search_core;
     errors = 0;
     cycle = 0;
     results_seen = 0;
+    priced_jobs = 0;
+    price_worst = 0;
     job_valid = 1'b0;
     job = '0;
     job_client = 1'b0;
@@ -573,6 +645,9 @@ module tb_search_core;
       fail($sformatf("%0d results for %0d jobs", results_seen, 17 + random_jobs));
     end
     $display("passes stalled for %0d cycles in all", stalls);
+    $display("job time against the price: worst %0d cycles over %0d jobs", price_worst,
+             priced_jobs);
+    if (priced_jobs == 0) fail("no job was timed against its price");
     if (blackout && stalls == 0) fail("no pass ever stalled on the code memory");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

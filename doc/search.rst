@@ -345,43 +345,86 @@ hand-over has outcome 0 and names the first step that was not issued.
 Verification
 ------------
 
-The unit bench (``dv/tb/search``, test ``search_unit``) drives the real
-``sx_search`` with a behavioural stand-in for the datapath, which takes two
-cycles per cost step, returns a result that is a fixed function of the job and
-sends the sub-blocks of a tone. The datapath has its own bench, and the two
-run together only in the top-level tests. Our bench
-keeps an independent model of the slots, the tags, the round robin and the
-scheduler's lane 2, and checks:
+The unit bench (``dv/tb/search``) drives the real ``sx_search`` with a
+behavioural stand-in for the datapath, which returns a result that is a fixed
+function of the job and sends the sub-blocks of a tone. The datapath has its
+own bench, and the two run together only in the top-level tests. Our bench
+keeps an independent model of the slots, the tags, the round robin with its
+charges and refunds, and the scheduler's lane 2, and checks:
 
 * every answer, the slot taken, queue full and no such job, and that each slot
   is freed exactly when its record is presented;
 * that jobs start oldest first per client, and the capture decision;
 * every record field against the stand-in's result and the job;
 * the fine frequency against a double-precision DFT of the same sub-blocks
-  and the interpolation formula above, within 0.1 Hz;
+  and the interpolation formula above, within 0.1 Hz, and the fine stage
+  within the 1,200 cycles that its price allows;
 * the projected start block, code rate (2 units), carrier word (16 units)
   and code phase (1e-5 chip) against a real-valued calculation, and the
   command sequence, the undo writes and the channel words left behind;
 * cancels of queued jobs, of the running job and during the FFT (the stage
-  stops within 64 cycles), and a cut snapshot that clears the tag.
+  stops within 64 cycles), and a cut snapshot that clears the tag;
+* in the flood and share runs, every pick and both deficits after every
+  charge and every job end against the model.
 
-Three flood runs keep both clients backlogged for 200 jobs while client 0 also
-cancels and resubmits, and compare every pick with the model. The third gives
-client 0 a phase step of 255 and client 1 a step of 1, so most of client 0's
-cost is delay-line fill. A last run has
-client 0 flood with large jobs while client 1 now and then submits a maximal
-job from idle, so a debt that was not paid off shows as a late start. Results with seed 81:
+The stand-in runs the stages of the real datapath with their cycle counts
+from :doc:`search_core`: the capture at one tap sample per 56 cycles, each
+pass with its sums, its fill and a set-up of 75 to 110 cycles, the grid drain
+and threshold test, and for a detection the refinement passes, the quadratic
+(86 to 253 cycles) and, when asked, the fine pass. It reports the stage starts
+as the datapath does, and its timing does not come from the price. A quantum
+is 133.5 M cycles, and the bench runs at about 150,000 cycles a second, so
+the stand-in counts its stages on a virtual clock and lets one bench cycle
+stand for up to 4,096 of its virtual cycles. Everything else, the FFT stage
+included, counts one virtual cycle per bench cycle, and every time and share
+below is in virtual cycles. A job's time runs from its dispatch to its end.
 
-=============================================  ===========  ============
-measure                                        result       target
-=============================================  ===========  ============
-client 1 share of cost, weights 1:1            0.496        0.5 +- 5%
-client 1 share of cost, weights 3:1            0.254        0.25 +- 5%
-client 1 share, 1:1, steps 255 and 1           0.502        0.5 +- 5%
-worst start delay of an idle client's job      19,109       30,148 cycles
-worst fine-frequency error                     0.021 Hz     0.1 Hz
-=============================================  ===========  ============
+``search_unit`` has three flood runs that keep both clients backlogged with
+large jobs for 200 jobs while client 0 also cancels and resubmits. The third
+gives client 0 a phase step of 255 and client 1 a step of 1, so most of
+client 0's time is delay-line fill. A last run has client 0 flood with large
+jobs while client 1 now and then submits a maximal job from idle, so a debt
+that was not paid off shows as a late start.
 
-The latency bound is one maximal job at the stand-in's pace (26,148 cycles)
-plus 4,000 cycles for the fine stage, hand-over and record of the job in
-service, which the stand-in does not shorten.
+The share tests put client 1's small jobs against client 0's flood. Client 1
+keeps three jobs queued: one bin of up to 64 phases with one sum at a step of
+1 to 4, and every fourth a job of 5 bins, 256 phases and 2 sums at a step of
+2. In the detecting runs they all detect, and one in 16 asks for fine
+frequency. In the other runs none detects. Client 0 keeps four jobs of 5 to
+20 bins of 512 to 1,024 phases (medium) or 15 to 30 bins of 1,024 to 2,048
+phases (large), 1 to 4 sums and a step of 1 to 32, which find nothing except
+every fourth, which hands over to one of two channels whose enables the bench
+cycles. The share is taken between the second and the last time that both
+clients gained a quantum, so it covers whole rounds of the round robin and at
+least 200 jobs of client 1, and every job of client 1 must start within one
+maximal job of being queued. Results:
+
+==========================================================  =================  ==================
+measure                                                     result             target
+==========================================================  =================  ==================
+client 1 share, flood runs at 1:1, 3:1, and 1:1 at steps    SHAREFLOOD         0.5, 0.25 and 0.5
+255 and 1 (``search_unit``)                                                    within 5%
+client 1 share, small detecting and non-detecting jobs,     SHAREW1            0.5 within 5%
+1:1, medium flood (``search_share_w1``)
+the same at 3:1 with a large flood (``search_share_w3``)    SHAREW3            0.25 within 5%
+the same at 3:1 with a medium flood                         SHAREW3WAIT        0.25 within 5%
+(``search_share_w3_wait``)
+worst start delay of an idle client's job (``search_unit``)  IDLEDELAY         133,547,205 cycles
+worst start delay of a client 1 job in the share tests,     DELAYS             133,543,205 cycles
+w1, w3 and w3_wait
+worst fine-frequency error (``search_unit``)                FINEERR            0.1 Hz
+longest fine stage (``search_unit``)                        FINELONG           1,200 cycles
+==========================================================  =================  ==================
+
+The idle client's bound is one maximal job plus 4,000 cycles for the fine
+stage, hand-over and record of the job in service. Each share test has a
+detecting and a non-detecting run, and the table gives both. Without the
+refund the non-detecting run of ``search_share_w1`` gives client 1 0.464, and
+the deficit checks fail from the first job end.
+
+At 3:1 with medium jobs, client 1 spends its quantum in the first part of
+each round, alternating with client 0, and then waits while client 0 spends
+the rest of its three quanta alone. Its jobs then start up to DELAYWAIT after
+being queued, more than one maximal job. The rules bound to one maximal job
+only the start of a job queued by a client with nothing else queued or
+running, so ``search_share_w3_wait`` is a known issue.

@@ -43,15 +43,21 @@ peak phase ``i*`` on tap 32, and runs at bins ``b* - 1``, ``b*`` and
 ``b* + 1``. These may lie outside the searched bins, which is what lets the
 clamp below act at the window edge.
 
-One pass takes about 60 cycles of set-up, the code memory latency for the
+One pass takes about 40 cycles of set-up, the code memory latency for the
 first word, ``63 * step`` cycles to fill the replica delay line, ``N`` cycles
 of one sample each and one drain cycle. A pass stalls whenever the replica has
 no code word, so a busy code memory stretches it without changing any result.
-For a grid of ``B`` bins, ``K`` blocks and ``M`` sums the job therefore takes
-about ``(B K + 3) (10,230 M + 63 step + 100) + 81,840`` cycles after the
-capture, or 4.58 M cycles more with a capture at the real tap rate. At a step
-of 255 the fill adds about 16,000 cycles to every pass, which the job cost
-must include.
+After the last grid pass the drain and the threshold test take about 175
+cycles, and after the last refinement pass the drain and the quadratic take
+85 to 250 (the dividers are skipped for a flat or one-sided peak). At a step
+of 255 the fill adds 16,065 cycles to every pass. The job price of
+:doc:`search` is built from these counts, with 100 cycles per pass for the
+set-up and the first code word.
+
+The datapath reports on ``stage_valid_o`` and ``stage_o`` the start of every
+grid pass, of the first refinement pass and of the fine pass, one cycle after
+the pass is launched. A launch that meets a cancel does not start and is not
+reported.
 
 Snapshot store
 --------------
@@ -228,6 +234,7 @@ port                                direction  meaning
 ``job_capture_i``                   in         capture a new snapshot first
 ``cancel_i``                        in         stop the running job
 ``done_valid_o``, ``done_o``        out        one ``core_result_t`` per job
+``stage_valid_o``, ``stage_o``      out        a stage started (``stage_e``), for the refund
 ``sub_valid_o``, ``sub_index_o``    out        fine-frequency sub-block
 ``sub_i_o``, ``sub_q_o``            out        its coherent sums, signed 24-bit
 ``snap_valid_i``, ``snap_i``        in         decimated tap from the ingest
@@ -284,7 +291,14 @@ in order after a random wait and now and then stays busy for 3,000 cycles, so
 passes stall during priming and during the run.
 
 Each job is compared with the model exactly: detection, peak, grid sum, peak
-place, refined code phase and Doppler, and all 64 sub-blocks. Jobs whose window
+place, refined code phase and Doppler, and all 64 sub-blocks. Every job that
+is neither cancelled nor cut is also timed from its acceptance (or the end of
+its capture) to its result, less the cycles its passes stalled on the code
+memory, and must take no more than the price of :doc:`search` plus 50
+cycles, and no less than the price minus 65 cycles per pass and 200. Its
+stage reports must be one per grid cell, one refinement for a detection and
+one fine pass for a detection that asks for it. In ``search_core_unit`` the
+worst job took 555 cycles less than its price (nine passes). Jobs whose window
 holds the signal are also compared with the truth. The bound is the bias of
 the three-point fit on the ideal shapes, plus a quarter sample for the raw
 edge placement above, plus four standard deviations of noise. The bias is

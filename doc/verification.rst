@@ -177,9 +177,10 @@ At the top level the two clients take turns, so every search job captures
 its own 8 ms snapshot and takes about 8.2 ms of simulated time.
 ``sys_search_fairness`` therefore runs the flooder's first job and the job
 the other client queues from idle during it, and its share is only good to
-the difference of the two job lengths. The 200-job figures for both weight
-settings come from the ``search_unit`` bench, whose datapath stand-in does
-not capture.
+the difference of the two job lengths. The figures over whole rounds of the
+round robin for both weight settings come from the ``search_unit`` and
+``search_share_*`` tests, whose datapath stand-in runs the datapath's cycle
+counts on a virtual clock (see :doc:`search`).
 
 ``sys_search_fair200`` and ``sys_search_fair200_w3`` time each job from the
 previous result record of either client to its own, so the share does not

@@ -404,6 +404,19 @@ module tb_search;
     if (dut.u_core.done_valid_o) core_done_count = count;
   end
 
+  // Length of the fine-frequency stage, which the price counts as 1,200
+  // cycles beside the fine pass
+  int fine_cycles;
+  int fine_longest;
+  always @(posedge clk) begin
+    if (dut.fine_start) fine_cycles = 0;
+    else fine_cycles++;
+    if (dut.fine_done) begin
+      if (fine_cycles > fine_longest) fine_longest = fine_cycles;
+      check(fine_cycles <= 1200, $sformatf("fine-frequency stage took %0d cycles", fine_cycles));
+    end
+  end
+
   // Port request driver
   task automatic send(input srch_req_t r, output srch_rsp_t answer);
     req <= r;
@@ -1105,7 +1118,8 @@ module tb_search;
       victim_latency(12);
     end
 
-    $display("fine frequency: worst error %f Hz over %0d jobs", fine_worst, fine_checked);
+    $display("fine frequency: worst error %f Hz over %0d jobs, longest stage %0d cycles",
+             fine_worst, fine_checked, fine_longest);
     $display(
         "records %0d, fine %0d, hand-overs %0d (refused %0d), cancels %0d, deficit checks %0d, checks %0d",
         records_seen, fine_checked, handovers_checked, refusals_checked, cancels_checked,

@@ -16,19 +16,19 @@ code base and the hand-over channel to global numbers before it sends the job
 Ports
 -----
 
-=====================  ====  =====================  =========================================
-port                   dir   type                   use
-=====================  ====  =====================  =========================================
-``part_i``             in    ``part_t``             channel split, for client-relative channels in records
-``search_weight_i``    in    8 bits per client      locked PART_SEARCH_W
-``req_*``              in    ``srch_req_t``         submit or cancel from the port
-``rsp_valid_o/rsp_o``  out   ``srch_rsp_t``         one answer per request, the cycle after it is taken
-``queued_o``           out   8 bits per client      slots holding a queued, running or cancelled job
-``snap_*``, ``count_i`` in   ingest tap             snapshot samples, cuts and the sample counter
-``code_req_*/rsp_*``   both  code memory            datapath replica reads, lowest priority
-``cmd_*``, ``rsp_*``   both  command lane 2         hand-over commands to ``sx_sched``
-``rec_*``              out   ``record_t``           result records (type 4) to the port
-=====================  ====  =====================  =========================================
+=========================  ====  =====================  =========================================
+port                       dir   type                   use
+=========================  ====  =====================  =========================================
+``part_i``                 in    ``part_t``             channel split, for client-relative channels in records
+``search_weight_i``        in    8 bits per client      locked PART_SEARCH_W
+``req_*``                  in    ``srch_req_t``         submit or cancel from the port
+``rsp_valid_o/rsp_o``      out   ``srch_rsp_t``         one answer per request, the cycle after it is taken
+``queued_o``               out   8 bits per client      slots holding a queued, running or cancelled job
+``snap_*``, ``count_i``    in    ingest tap             snapshot samples, cuts and the sample counter
+``code_req_*/rsp_*``       both  code memory            datapath replica reads, lowest priority
+``cmd_*``, ``rsp_*``       both  command lane 2         hand-over commands to ``sx_sched``
+``rec_*``                  out   ``record_t``           result records (type 4) to the port
+=========================  ====  =====================  =========================================
 
 ``req_ready_o`` is low in reset and high otherwise, so a request is always
 answered in the next cycle.
@@ -397,34 +397,34 @@ every fourth, which hands over to one of two channels whose enables the bench
 cycles. The share is taken between the second and the last time that both
 clients gained a quantum, so it covers whole rounds of the round robin and at
 least 200 jobs of client 1, and every job of client 1 must start within one
-maximal job of being queued. Results:
+maximal job of being queued. Results of ``make test``, with the seeds of the
+test list:
 
-==========================================================  =================  ==================
-measure                                                     result             target
-==========================================================  =================  ==================
-client 1 share, flood runs at 1:1, 3:1, and 1:1 at steps    SHAREFLOOD         0.5, 0.25 and 0.5
-255 and 1 (``search_unit``)                                                    within 5%
-client 1 share, small detecting and non-detecting jobs,     SHAREW1            0.5 within 5%
-1:1, medium flood (``search_share_w1``)
-the same at 3:1 with a large flood (``search_share_w3``)    SHAREW3            0.25 within 5%
-the same at 3:1 with a medium flood                         SHAREW3WAIT        0.25 within 5%
-(``search_share_w3_wait``)
-worst start delay of an idle client's job (``search_unit``)  IDLEDELAY         133,547,205 cycles
-worst start delay of a client 1 job in the share tests,     DELAYS             133,543,205 cycles
-w1, w3 and w3_wait
-worst fine-frequency error (``search_unit``)                FINEERR            0.1 Hz
-longest fine stage (``search_unit``)                        FINELONG           1,200 cycles
-==========================================================  =================  ==================
+==================================================  ===================  ===================
+measure                                             result               target
+==================================================  ===================  ===================
+client 1 share, ``search_unit`` flood runs          0.496, 0.254, 0.494  0.5, 0.25, 0.5 +- 5%
+client 1 share, ``search_share_w1``                 0.502, 0.499         0.5 +- 5%
+client 1 share, ``search_share_w3``                 0.250, 0.249         0.25 +- 5%
+client 1 share, ``search_share_w3_wait``            0.250, 0.250         0.25 +- 5%
+idle client's start delay, ``search_unit``          92,670,621 cycles    133,547,205 cycles
+client 1 start delay, ``search_share_w1``           49,785,908 cycles    133,543,205 cycles
+client 1 start delay, ``search_share_w3``           104,221,362 cycles   133,543,205 cycles
+client 1 start delay, ``search_share_w3_wait``      221,963,759 cycles   133,543,205 cycles
+fine-frequency error, ``search_unit``               0.016 Hz             0.1 Hz
+longest fine stage, ``search_unit``                 1,157 cycles         1,200 cycles
+==================================================  ===================  ===================
 
-The idle client's bound is one maximal job plus 4,000 cycles for the fine
-stage, hand-over and record of the job in service. Each share test has a
-detecting and a non-detecting run, and the table gives both. Without the
-refund the non-detecting run of ``search_share_w1`` gives client 1 0.464, and
-the deficit checks fail from the first job end.
+The flood runs are at 1:1, 3:1, and 1:1 with steps of 255 and 1, and the
+share tests give the detecting run first. The idle client's bound is one
+maximal job plus 4,000 cycles for the fine stage, hand-over and record of the
+job in service. A trial build without the refund gave client 1 0.464 in
+the non-detecting run at 1:1 and failed the deficit checks from the first job
+end.
 
 At 3:1 with medium jobs, client 1 spends its quantum in the first part of
 each round, alternating with client 0, and then waits while client 0 spends
-the rest of its three quanta alone. Its jobs then start up to DELAYWAIT after
+the rest of its three quanta alone. Its jobs then start up to 222 M cycles after
 being queued, more than one maximal job. The rules bound to one maximal job
 only the start of a job queued by a client with nothing else queued or
 running, so ``search_share_w3_wait`` is a known issue.

@@ -456,7 +456,9 @@ counts as 1). A job is charged its price in core cycles when it starts, and
 gets back the price of the stages that did not run (refinement and fine
 frequency without a detection, everything not yet started after a cancel)
 when its record is made. While both clients keep jobs queued, client ``c``
-therefore gets ``W_c / (W_0 + W_1)`` of the datapath's cycles, and a job
+therefore gets ``W_c / (W_0 + W_1)`` of the datapath's cycles over whole
+rounds of the round robin (a round is one quantum per client, at least one
+maximal job), and a job
 queued by a client with nothing else queued or running starts when the job in
 service ends. :doc:`search` gives the prices and the order of the updates.
 Software sees neither the price nor the deficits.

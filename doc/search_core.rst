@@ -49,7 +49,7 @@ of one sample each and one drain cycle. A pass stalls whenever the replica has
 no code word, so a busy code memory stretches it without changing any result.
 After the last grid pass the drain and the threshold test take about 175
 cycles, and after the last refinement pass the drain and the quadratic take
-85 to 250 (the dividers are skipped for a flat or one-sided peak). At a step
+86 to 253 (the dividers are skipped for a flat or one-sided peak). At a step
 of 255 the fill adds 16,065 cycles to every pass. The job price of
 :doc:`search` is built from these counts, with 100 cycles per pass for the
 set-up and the first code word.

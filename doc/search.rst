@@ -154,6 +154,14 @@ it never sheds its debt. A client that queues a job while it has nothing else
 queued or running has paid its debt at the last job end, so its job starts as
 soon as the job in service ends, that is within one maximal job.
 
+The weights hold over whole rounds, a round being the span between two
+times that the backlogged clients gain their quantum. Within a round, while
+both clients are in credit, they take turns job by job, so over a shorter
+span the shares follow the lengths of the jobs. At weights 1:1 a round holds
+about two quanta of work (267 M cycles), while 200 detecting one-bin jobs of 64 phases and
+one sum at a step of 1 (42,022 cycles each) take 8.4 M cycles, so a share
+measured over them alone says little about the weights.
+
 For example, with weights 1 and 1 and both clients backlogged with jobs
 charged 60,000,000 cycles that detect, client 0 is served (deficit
 -60,000,000), then client 1 (-60,000,000). Both now gain 133,543,205

@@ -16,19 +16,19 @@ code base and the hand-over channel to global numbers before it sends the job
 Ports
 -----
 
-=====================  ====  =====================  =========================================
-port                   dir   type                   use
-=====================  ====  =====================  =========================================
-``part_i``             in    ``part_t``             channel split, for client-relative channels in records
-``search_weight_i``    in    8 bits per client      locked PART_SEARCH_W
-``req_*``              in    ``srch_req_t``         submit or cancel from the port
-``rsp_valid_o/rsp_o``  out   ``srch_rsp_t``         one answer per request, the cycle after it is taken
-``queued_o``           out   8 bits per client      slots holding a queued, running or cancelled job
-``snap_*``, ``count_i`` in   ingest tap             snapshot samples, cuts and the sample counter
-``code_req_*/rsp_*``   both  code memory            datapath replica reads, lowest priority
-``cmd_*``, ``rsp_*``   both  command lane 2         hand-over commands to ``sx_sched``
-``rec_*``              out   ``record_t``           result records (type 4) to the port
-=====================  ====  =====================  =========================================
+=========================  ====  =====================  =========================================
+port                       dir   type                   use
+=========================  ====  =====================  =========================================
+``part_i``                 in    ``part_t``             channel split, for client-relative channels in records
+``search_weight_i``        in    8 bits per client      locked PART_SEARCH_W
+``req_*``                  in    ``srch_req_t``         submit or cancel from the port
+``rsp_valid_o/rsp_o``      out   ``srch_rsp_t``         one answer per request, the cycle after it is taken
+``queued_o``               out   8 bits per client      slots holding a queued, running or cancelled job
+``snap_*``, ``count_i``    in    ingest tap             snapshot samples, cuts and the sample counter
+``code_req_*/rsp_*``       both  code memory            datapath replica reads, lowest priority
+``cmd_*``, ``rsp_*``       both  command lane 2         hand-over commands to ``sx_sched``
+``rec_*``                  out   ``record_t``           result records (type 4) to the port
+=========================  ====  =====================  =========================================
 
 ``req_ready_o`` is low in reset and high otherwise, so a request is always
 answered in the next cycle.
@@ -65,58 +65,114 @@ leave lowest client and slot first.
 Job cost and round robin
 ------------------------
 
-A job's cost is counted in grid steps of one Doppler bin, one block of 64 code
-phases and one millisecond, which take 10,230 cycles each. Every pass also
-spends ``63 * step + 100`` cycles filling the replica delay line and setting
-up, which we charge in 1/64 of a step. With ``cells = bins * ceil(phases /
-64)`` and the step in decimated samples:
+The round robin shares the datapath in core cycles. Every job is priced by
+its stages when it is queued, charged that price when it is dispatched, and
+refunded at its end for the stages that did not start. Each client's deficit
+therefore follows the cycles that its jobs held the engine, whatever their
+size and whether they detect.
 
-=============  ================================================================
-term           value
-=============  ================================================================
-per pass       ``p = ceil((63 * step + 100) * 205 / 2^15)``, in 1/64 step
-fill           ``ceil((cells + 4) * p / 64)``
-cost           ``cells * sums + 32 + fill + (448 if it captures)``
-=============  ================================================================
+A stage is priced at the cycles that the datapath spends on it (see
+:doc:`search_core`). With ``M`` sums, a step of ``s`` decimated samples and
+``cells = bins * ceil(phases / 64)``:
 
-The 448 steps stand for the 4.58 M-cycle capture and the 32 for refinement
-and fine frequency. The ``cells + 4`` passes are the grid, three refinement
-passes and the fine pass, and ``205 / 2^15`` is ``64 / 10,230`` to within
-0.002%. For example, a job of 5 bins, 256 phases and 2 sums at step 2 has
-20 cells, ``p = ceil(226 * 205 / 32,768) = 2`` (rounded up from 1.41),
-a fill of ``ceil(24 * 2 / 64) = 1`` and a cost of 73 without a capture. A
-maximal job (41 bins, 2,048 phases, 8 sums, step 255, capture) has ``p =
-102`` and a fill of 2,098 steps, so it costs 13,074 steps, about 134 M cycles.
-A client's quantum is its weight times 13,074, with a weight of zero taken as
-one, so every quantum covers a maximal job.
+===============  ==================================  ==========================================
+stage            price in cycles                     work
+===============  ==================================  ==========================================
+job              ``J = 200``                         issue, grid drain, threshold test, result
+capture          ``C = 4,583,040``                   81,840 tap samples at one per 56 cycles
+grid pass        ``P = 10,230 M + 63 s + 100``       ``M`` ms, the delay-line fill and set-up
+grid             ``cells * P``                       one pass per bin and block
+refinement       ``R = 3 P + 250``                   three passes, drain and quadratic
+fine frequency   ``F = 83,140``                      8 ms pass, set-up, FFT and interpolation
+===============  ==================================  ==========================================
+
+The queue stores ``cells * P + R``, plus ``F`` when the fine-frequency flag is
+set, and the pick adds ``J``, and ``C`` when the job captures. The fine pass
+correlates at tap 0 only, so it has no delay-line fill. Its 100 cycles of
+set-up and the 1,200 cycles of the FFT stage make up ``F = 81,840 + 1,300``.
+The hand-over is not priced, because it runs only for a detection that asks
+for it and its commands take a few hundred cycles.
+
+For example, a job of 5 bins, 256 phases and 2 sums at a step of 2 that
+reuses the snapshot has 20 cells and ``P = 20,460 + 126 + 100 = 20,686``. Its
+grid is 413,720 cycles and its refinement 62,308, so it is charged 476,228
+cycles at dispatch. A maximal job (41 bins, 2,048 phases, 8 sums, step 255,
+fine frequency and a capture) has ``P = 98,005`` and costs 128,582,560 +
+294,265 + 83,140 + 200 + 4,583,040 = 133,543,205 cycles (233 ms). A
+client's quantum is its weight times 133,543,205, with a weight of zero taken
+as one, so every quantum covers a maximal job.
+
+The datapath tells the round robin when each grid pass, the refinement and
+the fine pass start. At the job's end the client gets back the price of every
+stage that did not start:
+
+* a job without a detection gets back ``R``, and ``F`` if it asked for fine
+  frequency;
+* a cancelled job gets back every grid pass that had not started, and
+  ``R`` and ``F`` unless they had started;
+* a snapshot cut during the capture ends the job before its first pass, so
+  everything but ``J`` and ``C`` comes back.
+
+A stage that has started is charged in full, even when a cancel stops it
+early. ``J`` and ``C`` are never refunded. A queued job that is cancelled is
+never charged. The 476,228-cycle job above keeps its whole charge when it
+detects, and gets 62,308 cycles back when it does not. A maximal job without
+a detection is charged 133,165,800 cycles in the end.
 
 The queue prices a new job in a pipeline of six cycles after the submit and
-stores the cost with the job. The job cannot become its client's head before
+stores the price with the job. The job cannot become its client's head before
 then, so for the round robin a job counts as queued six cycles after its
-submit is accepted. The cost of a served job is taken off the deficit in the
-cycle after the pick, while the job is being issued.
+submit is accepted.
 
 Each client has a signed deficit, zero after reset. The rules are:
 
 * At a pick, the client that was not served last is offered the turn first.
-  The first backlogged client whose deficit is not negative is served, and
-  the job's cost is subtracted from its deficit.
+  The first backlogged client whose deficit is not negative is served.
 * If no backlogged client qualifies, every backlogged client gains its
   quantum, and the pick is tried again in the next cycle.
-* A client whose queue empties with that dispatch keeps a negative deficit
-  but loses a positive one.
-* At every job end, each client with nothing queued pays off one quantum of
-  debt, never going above zero.
+* In the cycle after the pick, the job's whole price is taken off the
+  client's deficit. A client whose queue empties with that dispatch keeps a
+  negative deficit but loses a positive one.
+* In the cycle in which the job ends (its record is taken into the output
+  register), its refund is added to its client's deficit.
+* In the next cycle, each client with nothing queued pays off one quantum of
+  debt and loses any credit, so its deficit becomes ``min(0, deficit +
+  quantum)``.
+* The next pick is made in the cycle after that.
+
+No pick is made in the cycle of a job end or in the cycle after it, so every
+pick sees the refund and the pay-off of the job before it. This matters when
+the turn goes to the other client. Say client 0's job of 476,228 cycles ends
+without a detection while client 0 is at -40,000 after its charge and client
+1 at -5,000, both with jobs queued. The refund lifts client 0 to 22,308 first.
+Client 1 is offered the turn but is in debt, so client 0 is served again and
+nobody gains a quantum. Had the pick come before the refund, both clients
+would have gained their quantum and client 1 would have been served.
 
 A flooder that resubmits after each dispatch is never idle at a job end, so
 it never sheds its debt. A client that queues a job while it has nothing else
 queued or running has paid its debt at the last job end, so its job starts as
 soon as the job in service ends, that is within one maximal job.
 
-For example, with weights 1 and 1 and both clients backlogged with jobs of
-cost 6,000, client 0 is served (deficit -6,000), then client 1 (-6,000). Both
-now gain 13,074 (7,074 each), client 0 is served (1,074), then client 1, and
-so on.
+The weights hold over whole rounds, a round being the span between two
+times that the backlogged clients gain their quantum. Within a round, while
+both clients are in credit, they take turns job by job, so over a shorter
+span the shares follow the lengths of the jobs. At weights 1:1 a round holds
+about two quanta of work (267 M cycles), while 200 detecting one-bin jobs of 64 phases and
+one sum at a step of 1 (42,022 cycles each) take 8.4 M cycles, so a share
+measured over them alone says little about the weights.
+
+For example, with weights 1 and 1 and both clients backlogged with jobs
+charged 60,000,000 cycles that detect, client 0 is served (deficit
+-60,000,000), then client 1 (-60,000,000). Both now gain 133,543,205
+(73,543,205 each), client 0 is served (13,543,205), then client 1, and so on.
+If client 1's jobs find nothing and each gets 10,000,000 back, its deficit
+falls by 50,000,000 per job instead of 60,000,000, so in the long run it runs
+six jobs for every five of client 0's and both use the same number of cycles.
+
+The deficits are 36 bits wide and never leave ``[-133,543,205, 255 *
+133,543,205]``. Every update is one add of 36 bits in its own cycle: the
+charge, the refund, the pay-off and the quantum never meet.
 
 Snapshot tags
 -------------
@@ -321,36 +377,42 @@ hand-over has outcome 0 and names the first step that was not issued.
 Verification
 ------------
 
-The unit bench (``dv/tb/search``, test ``search_unit``) drives the real
-``sx_search`` with a behavioural stand-in for the datapath, which takes two
-cycles per cost step, returns a result that is a fixed function of the job and
-sends the sub-blocks of a tone. The datapath has its own bench, and the two
-run together only in the top-level tests. Our bench
-keeps an independent model of the slots, the tags, the round robin and the
-scheduler's lane 2, and checks:
+The unit bench (``dv/tb/search``) drives the real ``sx_search`` with a
+behavioural stand-in for the datapath, which returns a result that is a fixed
+function of the job and sends the sub-blocks of a tone. The datapath has its
+own bench, and the two run together only in the top-level tests. Our bench
+keeps an independent model of the slots, the tags, the round robin with its
+charges and refunds, and the scheduler's lane 2, and checks:
 
 * every answer, the slot taken, queue full and no such job, and that each slot
   is freed exactly when its record is presented;
 * that jobs start oldest first per client, and the capture decision;
 * every record field against the stand-in's result and the job;
 * the fine frequency against a double-precision DFT of the same sub-blocks
-  and the interpolation formula above, within 0.1 Hz;
+  and the interpolation formula above, within 0.1 Hz, and the fine stage
+  within the 1,200 cycles that its price allows;
 * the projected start block, code rate (2 units), carrier word (16 units)
   and code phase (1e-5 chip) against a real-valued calculation, and the
   command sequence, the undo writes and the channel words left behind,
   with hand-overs into closed-loop channels accepted and, by a host enable
   and disable modelled after the state read, stale control writes undone;
 * cancels of queued jobs, of the running job and during the FFT (the stage
-  stops within 64 cycles), and a cut snapshot that clears the tag.
+  stops within 64 cycles), and a cut snapshot that clears the tag;
+* in the flood and share runs, every pick and both deficits after every
+  charge and every job end against the model.
 
-Three flood runs keep both clients backlogged for 200 jobs while client 0 also
-cancels and resubmits, and compare every pick with the model. The third gives
-client 0 a phase step of 255 and client 1 a step of 1, so most of client 0's
-cost is delay-line fill. A last run has
-client 0 flood with large jobs while client 1 now and then submits a maximal
-job from idle, so a debt that was not paid off shows as a late start. Results with seed 81:
+The stand-in runs the stages of the real datapath with their cycle counts
+from :doc:`search_core`: the capture at one tap sample per 56 cycles, each
+pass with its sums, its fill and a set-up of 75 to 110 cycles, the grid drain
+and threshold test, and for a detection the refinement passes, the quadratic
+(86 to 253 cycles) and, when asked, the fine pass. It reports the stage starts
+as the datapath does, and its timing does not come from the price. A quantum
+is 133.5 M cycles, and the bench runs at about 150,000 cycles a second, so
+the stand-in counts its stages on a virtual clock and lets one bench cycle
+stand for up to 4,096 of its virtual cycles. Everything else, the FFT stage
+included, counts one virtual cycle per bench cycle, and every time and share
+below is in virtual cycles. A job's time runs from its dispatch to its end.
 
-=============================================  ===========  ============
 measure                                        result       target
 =============================================  ===========  ============
 client 1 share of cost, weights 1:1            0.500        0.5 +- 5%
@@ -359,7 +421,53 @@ client 1 share, 1:1, steps 255 and 1           0.500        0.5 +- 5%
 worst start delay of an idle client's job      16,739       30,148 cycles
 worst fine-frequency error                     0.018 Hz     0.1 Hz
 =============================================  ===========  ============
+=======
+``search_unit`` has three flood runs that keep both clients backlogged with
+large jobs for 200 jobs while client 0 also cancels and resubmits. The third
+gives client 0 a phase step of 255 and client 1 a step of 1, so most of
+client 0's time is delay-line fill. A last run has client 0 flood with large
+jobs while client 1 now and then submits a maximal job from idle, so a debt
+that was not paid off shows as a late start.
 
-The latency bound is one maximal job at the stand-in's pace (26,148 cycles)
-plus 4,000 cycles for the fine stage, hand-over and record of the job in
-service, which the stand-in does not shorten.
+The share tests put client 1's small jobs against client 0's flood. Client 1
+keeps three jobs queued: one bin of up to 64 phases with one sum at a step of
+1 to 4, and every fourth a job of 5 bins, 256 phases and 2 sums at a step of
+2. In the detecting runs they all detect, and one in 16 asks for fine
+frequency. In the other runs none detects. Client 0 keeps four jobs of 5 to
+20 bins of 512 to 1,024 phases (medium) or 15 to 30 bins of 1,024 to 2,048
+phases (large), 1 to 4 sums and a step of 1 to 32, which find nothing except
+every fourth, which hands over to one of two channels whose enables the bench
+cycles. The share is taken between the second and the last time that both
+clients gained a quantum, so it covers whole rounds of the round robin and at
+least 200 jobs of client 1, and every job of client 1 must start within one
+maximal job of being queued. Results of ``make test``, with the seeds of the
+test list:
+
+==================================================  ===================  ===================
+measure                                             result               target
+==================================================  ===================  ===================
+client 1 share, ``search_unit`` flood runs          0.496, 0.254, 0.494  0.5, 0.25, 0.5 +- 5%
+client 1 share, ``search_share_w1``                 0.502, 0.499         0.5 +- 5%
+client 1 share, ``search_share_w3``                 0.250, 0.249         0.25 +- 5%
+client 1 share, ``search_share_w3_wait``            0.250, 0.250         0.25 +- 5%
+idle client's start delay, ``search_unit``          92,670,621 cycles    133,547,205 cycles
+client 1 start delay, ``search_share_w1``           49,785,908 cycles    133,543,205 cycles
+client 1 start delay, ``search_share_w3``           104,221,362 cycles   133,543,205 cycles
+client 1 start delay, ``search_share_w3_wait``      221,963,759 cycles   133,543,205 cycles
+fine-frequency error, ``search_unit``               0.016 Hz             0.1 Hz
+longest fine stage, ``search_unit``                 1,157 cycles         1,200 cycles
+==================================================  ===================  ===================
+
+The flood runs are at 1:1, 3:1, and 1:1 with steps of 255 and 1, and the
+share tests give the detecting run first. The idle client's bound is one
+maximal job plus 4,000 cycles for the fine stage, hand-over and record of the
+job in service. A trial build without the refund gave client 1 0.464 in
+the non-detecting run at 1:1 and failed the deficit checks from the first job
+end.
+
+At 3:1 with medium jobs, client 1 spends its quantum in the first part of
+each round, alternating with client 0, and then waits while client 0 spends
+the rest of its three quanta alone. Its jobs then start up to 222 M cycles after
+being queued, more than one maximal job. The rules bound to one maximal job
+only the start of a job queued by a client with nothing else queued or
+running, so ``search_share_w3_wait`` is a known issue.

@@ -413,15 +413,6 @@ stand for up to 4,096 of its virtual cycles. Everything else, the FFT stage
 included, counts one virtual cycle per bench cycle, and every time and share
 below is in virtual cycles. A job's time runs from its dispatch to its end.
 
-measure                                        result       target
-=============================================  ===========  ============
-client 1 share of cost, weights 1:1            0.500        0.5 +- 5%
-client 1 share of cost, weights 3:1            0.258        0.25 +- 5%
-client 1 share, 1:1, steps 255 and 1           0.500        0.5 +- 5%
-worst start delay of an idle client's job      16,739       30,148 cycles
-worst fine-frequency error                     0.018 Hz     0.1 Hz
-=============================================  ===========  ============
-=======
 ``search_unit`` has three flood runs that keep both clients backlogged with
 large jobs for 200 jobs while client 0 also cancels and resubmits. The third
 gives client 0 a phase step of 255 and client 1 a step of 1, so most of

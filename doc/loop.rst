@@ -380,12 +380,13 @@ simulated signal and compares every command and record with a
 double-precision model of the equations above. It covers a second-order step
 response, a third-order loop with FLL assist on a frequency ramp, a
 second-order loop with FLL assist pulling in 40 Hz, a pure second-order FLL
-on a ramp, C/N0 at 30, 40 and 45 dB-Hz with 1, 4 and 20 ms, two losses of
-lock (the second in open loop) with an invalid interval between them, the
-exact update latency, a restart with a new generation, a hand-over into closed
-loop whose first interval is invalid on a channel that still holds third-order
-state, bursts of 95 random
-intervals and a reset in mid-burst. The divider, command lane and port are
+on a ramp, C/N0 at 30, 40 and 45 dB-Hz with 1, 4 and 20 ms (each once with
+prompts so large that ``S2`` passes 46 bits and the normalization shifts it by
+4 to 12 bits), two losses of lock (the second in open loop) with an invalid
+interval between them, the exact update latency, a restart with a new
+generation, a hand-over into closed loop whose first interval is invalid on a
+channel that still holds third-order state, bursts of 95 random intervals and
+a reset in mid-burst. The divider, command lane and port are
 bench models with random stalls, and the command model answers some writes
 with ``AdmitStale``.
 

@@ -236,6 +236,19 @@ sys_tick_churn         disables one block before a tick, in its block and one
                        block after, enables just before the tick enable and
                        just after the issue, a re-enable and a search
                        hand-over: records exactly for the wait mask
+sys_rec_pace           94 units of pilots dumping every 33 chips in the same
+                       rounds, N = 4 two-record dumps beside one-record dumps,
+                       500-cycle write responses, and moves of both clients
+                       whose short visits dump in those rounds: every record
+                       the model gives arrives, both records of each dump on
+                       time
+sys_rec_pace_all       the same with every channel an N = 4 pilot
+sys_search_detect      detecting jobs of client 0 against client 1 flooding
+                       with jobs that find nothing, weights 1:1: client 0's
+                       share of search time and its start delays
+sys_code_error_boc,    code-phase error of a closed-loop BOC(1,1) and BPSK(1)
+sys_code_error_bpsk    channel at 45 dB-Hz with the band limit, from ticks
+                       against the satellite
 =====================  ==========================================================
 
 At the top level the two clients take turns, so every search job captures
@@ -249,8 +262,12 @@ counts on a virtual clock (see :doc:`search`).
 
 ``sys_search_fair200`` and ``sys_search_fair200_w3`` time each job from the
 previous result record of either client to its own, so the share does not
-rely on the engine's cost accounting. Since every job captures, 200 jobs of
-client 0 need about 3.3 s of simulated time. The test list runs them for
+rely on the engine's cost accounting. The pick checker keeps its own deficits
+with the stage prices of :doc:`search` in core cycles and adds the refund of
+a job that ends without a detection. A cancelled running job gets back the
+passes that had not started, which the bench cannot see, so the picks after
+the first such cancel are counted as not judged. Since every job captures,
+200 jobs of client 0 need about 3.3 s of simulated time. The test list runs them for
 19 ms of flooding (``+fair_ms``), which gives one job of each client and
 fails the job count. ``+fair_ms=4500 +limit_us=4600000`` runs the whole
 measurement, which takes about 20 hours of wall time.
@@ -258,19 +275,81 @@ measurement, which takes about 20 hours of wall time.
 ``sys_search_fair200_cancel`` (weights 1:1) and ``sys_search_fair200_cancel_w3``
 (weights 3 for client 0 and 1 for client 1) have client 1 submit maximal jobs
 and cancel its oldest one every 100,000 cycles, so its running job stops soon
-after dispatch while its charge stands. Client 0 then runs long bursts on its
-own snapshot, and its 200 jobs fit in about 25 ms. Its share of search time
-must reach its weight and may exceed it, since client 1 leaves the engine
-almost idle in its turns. The value of these runs lies in the 200 picks and
-captures that are checked against the rules with the real datapath.
+after dispatch. Its share of search time must reach its weight and may exceed
+it, since client 1 leaves the engine almost idle in its turns. These runs
+were written when a cancelled job kept its whole charge, so client 0 ran long
+bursts on its own snapshot and its 200 jobs fitted in about 25 ms. A
+cancelled job now gets back every stage that had not started, which leaves
+client 1 with little more than the capture's price, so the clients take
+turns and every job of client 0 captures again. The listed 30 ms run of
+``sys_search_fair200_cancel`` then measures 3 jobs of client 0 (share 0.987)
+and fails its job count.
+
+``sys_rec_pace`` fills the 94 units with quotas of 187 and 189 quarter units,
+so each client's decimated phases are uneven and one disable can leave them
+two apart. Every channel is a pilot with 33-chip dumps, and the epochs of all
+channels end within 150 samples of each other, so every channel dumps in the
+same round once every 5.2 blocks and the epoch end moves through every offset
+of its block. The decimated channels and the first eight full-rate channels
+of each client use N = 4 and write two records per dump, the others one.
+Each client in turn disables a decimated channel whose loss makes the
+rebalance move one channel, and the bench places the disable so that the
+moved channel's short visit falls in a round where it and the full-rate
+channels dump. The disabled channel is enabled again as a new tenure once the
+move is done. The test counts both records of every dump that the model
+gives against the rings and requires RING_DROPS to stay at zero. It times
+every valid dump from the front-end edge that delivers the epoch's last
+sample to the acceptance of the last write beat (WLAST) of the dump's last
+record, the second one of an N = 4 dump, and prints the worst figures to that
+beat and to the burst's OKAY response. At least three short visits of each
+client must dump in such a round. ``sys_rec_pace_all`` makes every full-rate
+channel an N = 4 pilot as well, which is more than the record budget of
+:doc:`interface` covers for a whole round at 500-cycle responses.
+
+Because the epoch end sweeps its block, ``sys_rec_pace`` also meets the case
+that ``sys_burst_latency`` misses, an epoch that ends on one of the first
+samples of its block and is dumped by one of the last visits of a 95-visit
+round. There a 500-cycle response cannot fit inside the target, which is why
+the targets are checked at the last beat. In the listed run (seed 501, eight
+moves, four short visits of each client dumping in a round of full-rate
+dumps) no record was dropped, every record of the model's dumps arrived, and
+the worst dump took 6,973 cycles to its last beat and 7,473 to its OKAY
+(decimated 17,539 and 18,039). ``sys_rec_pace_all`` dropped 686 and 662
+records in its listed run. Both runs gave the same figures with the record
+intake that queues two dumps per client.
+
+``sys_search_detect`` reuses the machinery of ``sys_search_fair200``: every
+pick is checked against the round robin rules with the job prices and refunds
+of :doc:`search`, every capture against the tag, and each victim start delay
+against one maximal job. Client 0's jobs cover the whole code period at a step
+of 5 in one bin, so each detects, runs its refinement and, for every fourth
+job, its fine frequency. Client 1's jobs search the same grid 20 kHz away from
+the satellite and must find nothing. Both grids take the same time, so the
+share of search time is set by the turns of the round robin and by the
+captures, and a client served out of turn moves it by a whole job. Every job
+captures its snapshot, so one job of each client takes 17.5 ms of simulated
+time. The run is budgeted at 18 ms (``+fair_ms=18``) and measures one job of
+each client, which is far below the 200 jobs of the requirements, and it
+still needs about 8 minutes of CPU time (8 to 11 minutes of wall time in our
+runs), above the 5 minutes that other top-level tests keep to. A
+run of 5 minutes finishes no job of the victim. The run also lies far inside
+the first quantum (one maximal job, about 233 ms), where the clients take
+turns job by job whatever their prices, so its share does not exercise the
+refunds. The search bench runs them in ``search_share_w1`` and
+``search_share_w3``. A run at weights 3:1 would show the same alternation
+and was not added. In the listed run (seed 503) client 1's job went first,
+client 0's job started 4,922,283 cycles after its submit, well inside one
+maximal job, and client 0's share of search time was 0.506 against 0.5.
 
 The 200-job runs take about 15 minutes each on a quiet machine, so they sit
 in ``dv/tests_long.list`` and run by ``make test-long``, outside CI, together
 with the two 19 ms runs above. ``make test`` runs the same cancelling-flooder
 test at both weights for 25 victim jobs (``sys_search_fair_cancel`` and
 ``sys_search_fair_cancel_w3``, ``+victim_jobs=25``), with every check of the
-long runs. The first victim jobs wait for captures, so those 25 jobs take
-17.5 ms of simulated time and about 450 s of one core.
+long runs. Before the refunds the first victim jobs waited for captures and
+the 25 jobs took 17.5 ms of simulated time and about 450 s of one core. With
+the refunds they fail their job count as the long runs do, and both are
+listed as known issues.
 
 Tracking checks
 ---------------
@@ -320,6 +399,44 @@ disable and checks from its tracking records that its loop did run. The next
 generation starts at K = 20, so its first 18 dumps cannot be touched by its
 own loop, and each of them must equal the model's dump from the host's
 settings. A late write of the old generation would change them.
+
+``sys_code_error_boc`` and ``sys_code_error_bpsk`` measure the code-phase
+error of closed loops with noise. Each runs four channels of one modulation,
+every one on its own satellite at 45 dB-Hz behind the 15 MHz band limit and
+4-bit quantization: BOC(1,1) pilots at N = 3, or BPSK(1) channels at N = 2,
+all with 1 ms dumps (K = 1), an 18 Hz second-order PLL and a code loop of
+``B_d`` = 15.625 Hz. Each channel starts on its satellite, so there is no
+pull-in. After 3 ms a tick every millisecond latches the code phase of all
+four, nine times, and the error is the latched phase minus the satellite's
+phase at the tick sample, which the signal class gives with the band-limit
+filter's delay. Every tracking interval whose update falls between the first
+and the last tick must be locked, closed and valid, and the RMS error over
+the 36 ticks must stay below a bound that follows from the loop's noise
+bandwidth. The code loop removes ``k = 4 B_d T = 0.0625`` of the error per
+interval, so its noise bandwidth is ``B_n = k / (2 T (2 - k))`` = 16.1 Hz. A
+noncoherent early-minus-late discriminator of one chip spacing on the BPSK(1)
+correlation triangle, the widest spacing that the taps of N = 2 span, has a
+jitter of ``B_n d / (2 C/N0) (1 + 2 / ((2 - d) T C/N0))`` chip^2, which is
+0.0165 chip at ``d`` = 1 and 45 dB-Hz. BOC(1,1) has three times the slope, so
+the same figure bounds it. The bound is twice that, 0.033 chip, to allow for
+the interpolating discriminator, the quantization and the short span. The
+span is shorter than the code loop's time constant (16 ms), so the figures
+describe the first 13 ms of tracking from a start on the satellite rather
+than a converged distribution.
+
+=======================  =======  =======  ========  =====  ================
+test                     RMS      worst    mean      bound  intervals locked
+=======================  =======  =======  ========  =====  ================
+``sys_code_error_boc``   0.00004  0.00009  -0.00003  0.033  32 of 32
+``sys_code_error_bpsk``  0.00747  0.01240  -0.00083  0.033  32 of 32
+=======================  =======  =======  ========  =====  ================
+
+The figures are in chips, from seeds 504 and 505. Each run took about 5
+minutes of CPU time. The BOC(1,1) channels never moved off their start, which
+fits the code discriminator's output staying within one LSB of zero near a
+tap (see the known issues in the README), so their code phase followed the
+carrier aiding alone. The tracking records' code error was not inspected to
+confirm this.
 
 Mode changes
 ------------

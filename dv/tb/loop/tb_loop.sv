@@ -482,16 +482,34 @@ module tb_loop;
         name, intervals, phase_out, freq_out, code_out);
   endtask
 
+  // Power sum S2 of each C/N0 period as the engine forms it, and the shift
+  // that brings it into 46 bits
+  int unsigned wide_periods = 0;
+  int unsigned widest_shift = 0;
+
+  function automatic longint unsigned square(logic signed [CohW-1:0] value);
+    longint unsigned magnitude_value;
+    magnitude_value = value < 0 ? longint'(-value) : longint'(value);
+    return magnitude_value * magnitude_value;
+  endfunction
+
   // Open-loop channel with noisy prompts at a set C/N0
   task automatic run_cn0(int unsigned chan, gen_t gen, int unsigned coh_k, int unsigned len,
-                         real cn0_db, int unsigned intervals);
+                         real cn0_db, int unsigned intervals, real sigma = 30000.0);
     disc_out_t d;
     real period;
-    real sigma;
     real amplitude;
     real mean;
+    longint unsigned power_sum;
+    int unsigned in_period;
+    int unsigned shift;
+    int unsigned shift_low;
+    int unsigned shift_high;
+    power_sum = 0;
+    in_period = 0;
+    shift_low = 64;
+    shift_high = 0;
     period = real'(coh_k) * 1023.0 / ChipRate;
-    sigma = 30000.0;
     amplitude = sigma * $sqrt(2.0 * period * (10.0 ** (cn0_db / 10.0)));
     for (int unsigned k = 0; k < intervals; k++) begin
       d = base_interval(chan, gen);
@@ -506,11 +524,25 @@ module tb_loop;
       d.phase_err = 16'($urandom_range(2000)) - 16'd1000;
       d.code_err = 16'($urandom_range(400)) - 16'd200;
       send(d);
+
+      power_sum += square(d.prompt_i) + square(d.prompt_q);
+      in_period++;
+      if (in_period == len) begin
+        shift = 0;
+        while ((power_sum >> (2 * shift)) >= 64'h4000_0000_0000) shift++;
+        if (shift > 0) wide_periods++;
+        if (shift > widest_shift) widest_shift = shift;
+        if (shift < shift_low) shift_low = shift;
+        if (shift > shift_high) shift_high = shift;
+        power_sum = 0;
+        in_period = 0;
+      end
     end
     drain(20000);
     mean = cn0_count[chan] == 0 ? 0.0 : cn0_sum[chan] / real'(cn0_count[chan]);
-    $display("C/N0 at %0.1f dB-Hz, %0d ms, %0d intervals: mean of %0d estimates %f dB-Hz", cn0_db,
-             coh_k, len, cn0_count[chan], mean);
+    $display(
+        "C/N0 at %0.1f dB-Hz, %0d ms, %0d intervals, noise %0.0f: mean of %0d estimates %f dB-Hz, S2 shifts %0d to %0d",
+        cn0_db, coh_k, len, sigma, cn0_count[chan], mean, 2 * shift_low, 2 * shift_high);
     check(mean > cn0_db - 1.5 && mean < cn0_db + 1.5, $sformatf(
           "mean C/N0 estimate %f dB-Hz far from %f", mean, cn0_db));
   endtask
@@ -662,6 +694,17 @@ module tb_loop;
     run_cn0(9, 4'd5, 1, 50, 40.0, 300);
     run_cn0(10, 4'd6, 20, 64, 30.0, 256);
     run_cn0(11, 4'd7, 4, 64, 45.0, 256);
+
+    // Prompts large enough that S2 passes 46 bits, so the normalization
+    // shifts by 2 to 12
+    run_cn0(12, 4'd8, 1, 50, 40.0, 300, 2.0 ** 19);
+    run_cn0(13, 4'd9, 4, 64, 45.0, 256, 2.0 ** 21);
+    run_cn0(14, 4'd10, 20, 8, 30.0, 64, 2.0 ** 24);
+    check(wide_periods >= 18 && widest_shift >= 6, $sformatf(
+          "%0d C/N0 periods with S2 past 46 bits, widest shift %0d, expected 18 and 12",
+          wide_periods,
+          2 * widest_shift
+          ));
 
     // Loss of lock, twice, with an invalid interval in between and the
     // second one in open loop

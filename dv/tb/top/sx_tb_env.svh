@@ -373,6 +373,21 @@ class sx_tb_env;
         '($floor(sat.doppler_rate * 256.0 / SampleRate / SampleRate * 281474976710656.0 + 0.5));
   endfunction
 
+  // Code chips of a satellite at a raw sample, as the channel set-up derives them
+  function real sat_chips(sx_sat sat, longint index);
+    longint code_rate;
+    longint init_chip;
+    longint init_frac;
+    longint init_sec;
+    longint init_carr;
+    longint carr_freq;
+    longint carr_rate;
+    longint block = index / BlockSamples;
+    nco_for(sat, block, code_rate, init_chip, init_frac, init_sec, init_carr, carr_freq, carr_rate);
+    return real'(init_chip) + real'(init_frac) / 4294967296.0 +
+        real'(code_rate) / 4294967296.0 * real'(index - block * BlockSamples);
+  endfunction
+
   // Model rebalancer stepped to the rounds that surely started before the
   // sample index, and the moves that switched copied to their channels
   function void rebalance_sync(longint index);

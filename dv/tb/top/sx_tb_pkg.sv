@@ -21,4 +21,5 @@ package sx_tb_pkg;
   `include "sx_tb_tests_tick.svh"
   `include "sx_tb_tests_fair.svh"
   `include "sx_tb_tests_release.svh"
+  `include "sx_tb_tests_load.svh"
 endpackage

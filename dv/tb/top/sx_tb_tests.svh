@@ -34,11 +34,11 @@ class sx_tb_test;
   endfunction
 
   // Power-on, partition, rings and interrupts; readers run in the background
-  task boot(int ring_log2 = 10, int poll_cycles = 400);
+  task boot(int ring_log2 = 10, int poll_cycles = 400, int quota0 = 188, int quota1 = 188);
     env.start();
     env.power_on();
     check_ids();
-    env.lock_partition();
+    env.lock_partition(64, quota0, quota1);
     env.open_rings(ring_log2);
     for (int c = 0; c < 2; c++) env.bus[c].wr(AddrIrqEnable, 32'h3F);
     env.start_readers(poll_cycles);
@@ -1211,6 +1211,7 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
       if (test == null) test = make_tick_test(name, vifs, seed);
       if (test == null) test = make_fair_test(name, vifs, seed);
       if (test == null) test = make_release_test(name, vifs, seed);
+      if (test == null) test = make_load_test(name, vifs, seed);
       return test;
     end
   endcase

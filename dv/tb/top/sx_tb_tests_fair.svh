@@ -76,14 +76,43 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     return real'(w[victim]) / real'(w[0] + w[1]);
   endfunction
 
-  // Cost in grid steps as the search control charges it
+  // Stage prices in core cycles as the round robin charges them
+  localparam longint JobCycles = 200;
+  localparam longint CaptureCycles = 4583040;
+  localparam longint FineCycles = 83140;
+
+  function longint pass_cycles(sx_tb_search_job job);
+    return 10230 * longint'(job.sums) + 63 * longint'(job.step) + 100;
+  endfunction
+
+  function longint refine_cycles(sx_tb_search_job job);
+    return 3 * pass_cycles(job) + 250;
+  endfunction
+
   function longint job_cost(sx_tb_search_job job, bit captures);
-    longint cost = longint'(job.bin_count) * longint'((job.phases + 63) / 64) * longint'(job.sums);
-    return cost + 32 + (captures ? 448 : 0);
+    longint cells = longint'(job.bin_count) * longint'((job.phases + 63) / 64);
+    return cells * pass_cycles(
+        job
+    ) + refine_cycles(
+        job
+    ) + (job.fine ? FineCycles : 0) + JobCycles + (captures ? CaptureCycles : 0);
+  endfunction
+
+  // What comes back at the end of a job that ran to its end. A cancelled job
+  // gets back the passes that had not started, which the bench cannot see.
+  function longint job_refund(sx_tb_fair_entry e);
+    if (e.result.detected()) return 0;
+    return refine_cycles(e.job) + (e.job.fine ? FineCycles : 0);
   endfunction
 
   function longint quantum(int client);
-    return longint'(weight[client] == 0 ? 1 : weight[client]) * 10976;
+    sx_tb_search_job maximal = new();
+    maximal.phases = 2048;
+    maximal.step = 255;
+    maximal.bin_count = 41;
+    maximal.sums = 8;
+    maximal.fine = 1'b1;
+    return longint'(weight[client] == 0 ? 1 : weight[client]) * job_cost(maximal, 1'b1);
   endfunction
 
   // Where the snapshot will start is not known at the submit, so windows lie
@@ -104,7 +133,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     return job;
   endfunction
 
-  function sx_tb_fair_entry make_entry(int client);
+  virtual function sx_tb_fair_entry make_entry(int client);
     sx_tb_fair_entry e = new();
     int n = entries[client].size();
     e.client = client;
@@ -358,6 +387,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     int tag_client = 0;
     int victim_last = -1;
     longint previous = flood_start;
+    bit deficits_known = 1'b1;
     match_results();
     merge();
     foreach (order[i]) if (order[i].client == victim) victim_last = i;
@@ -376,7 +406,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
       // cycles of the pick counts as backlogged, and that pick is not judged.
       if (last >= 0) begin
         int chosen = -1;
-        bit known = state[0] >= 0 && state[1] >= 0;
+        bit known = state[0] >= 0 && state[1] >= 0 && deficits_known;
         for (int round = 0; round < 4 && chosen < 0; round++) begin
           for (int k = 0; k < 2 && chosen < 0; k++) begin
             int c = k == 0 ? 1 - last : last;
@@ -414,8 +444,10 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
         tag_valid  = 1'b1;
         tag_client = e.client;
       end
+      if (e.result.cancelled()) deficits_known = 1'b0;
+      else deficit[e.client] += job_refund(e);
       for (int c = 0; c < 2; c++) begin
-        if (backlog(c, e.result.landed) == 0 && deficit[c] < 0) begin
+        if (backlog(c, e.result.landed) == 0) begin
           deficit[c] = deficit[c] + quantum(c) > 0 ? 0 : deficit[c] + quantum(c);
         end
       end
@@ -491,7 +523,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
   // its phase, and detects it where the grid is large enough to pass the
   // threshold twice over. One that lies clear of the correlation peak
   // finds nothing. Windows that end within 12 samples of it are not judged.
-  function void check_result(sx_tb_fair_entry e);
+  virtual function void check_result(sx_tb_fair_entry e);
     sx_tb_search_result r = e.result;
     sx_tb_search_job job = e.job;
     longint snap_start = longint'(r.rec.data[295:256]);

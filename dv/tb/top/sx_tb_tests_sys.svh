@@ -132,6 +132,11 @@ class sx_tb_test_sys extends sx_tb_test;
     return s;
   endfunction
 
+  virtual function sx_tb_chan_spec load_spec(int client, int index, bit decim, real code_phase,
+                                             int dump_len);
+    return aligned_spec(decim, code_phase, dump_len);
+  endfunction
+
   // Full-rate and decimated channels of both clients, decimated ones spread
   // through each client's range, each enabled right after its page
   task load_clients(int full_count[2], int decim_count[2], real code_phase, int dump_len = 1023);
@@ -141,7 +146,7 @@ class sx_tb_test_sys extends sx_tb_test;
       int total = full_count[c] + decim_count[c];
       for (int k = 0; k < total; k++) begin
         bit decim = (k + 1) * decim_count[c] / total != k * decim_count[c] / total;
-        env.add_spec(aligned_spec(decim, code_phase, dump_len));
+        env.add_spec(load_spec(c, k, decim, code_phase, dump_len));
         clients.push_back(c);
         rels.push_back(k);
       end
@@ -868,20 +873,8 @@ class sx_tb_test_search extends sx_tb_test_sys;
                      "client %0d: %0d search results, expected %0d", client, got.size(), count));
   endtask
 
-  // Code chips of a satellite at a raw sample, as the channel set-up derives them
   function real chips_at(sx_sat sat, longint index);
-    longint code_rate;
-    longint init_chip;
-    longint init_frac;
-    longint init_sec;
-    longint init_carr;
-    longint carr_freq;
-    longint carr_rate;
-    longint block = index / BlockSamples;
-    env.nco_for(sat, block, code_rate, init_chip, init_frac, init_sec, init_carr, carr_freq,
-                carr_rate);
-    return real'(init_chip) + real'(init_frac) / 4294967296.0 +
-        real'(code_rate) / 4294967296.0 * real'(index - block * BlockSamples);
+    return env.sat_chips(sat, index);
   endfunction
 
   // Decimated code phase of a satellite for a snapshot that starts at raw
@@ -1360,8 +1353,8 @@ endclass
 // start: the capture and then the grid, whose replica reads take the code
 // memory port's lowest priority. No epoch may be lost or late.
 class sx_tb_test_full_load_search extends sx_tb_test_sys;
-  int full_count [2] = '{44, 42};
-  int decim_count[2] = '{12, 20};
+  int full_count  [2] = '{44, 42};
+  int decim_count [2] = '{12, 20};
   bit accepted;
   bit busy_at_end;
 

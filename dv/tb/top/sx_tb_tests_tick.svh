@@ -272,19 +272,7 @@ class sx_tb_test_tick_decim extends sx_tb_test_sys;
 
   // Satellite code phase at a raw sample, in chips modulo the code length
   function real true_chips(longint index);
-    longint code_rate;
-    longint init_chip;
-    longint init_frac;
-    longint init_sec;
-    longint init_carr;
-    longint carr_freq;
-    longint carr_rate;
-    longint block = index / BlockSamples;
-    real chips;
-    env.nco_for(sat, block, code_rate, init_chip, init_frac, init_sec, init_carr, carr_freq,
-                carr_rate);
-    chips = real'(init_chip) + real'(init_frac) / 4294967296.0 +
-        real'(code_rate) / 4294967296.0 * real'(index - block * BlockSamples);
+    real chips = env.sat_chips(sat, index);
     return chips - 1023.0 * $floor(chips / 1023.0);
   endfunction
 

@@ -4,9 +4,13 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan later added the cases
-R1 to R5, and a review of the later changes added 15 to 23. The table keeps
-each fault, the fix now in the design and the test that covers it. A test
-marked *not yet written* belongs to a feature that is not built yet.
+R1 to R5, and a review of the later changes added 15 to 23. The changes for
+release 1.0 were reviewed the same way, together with four changes made
+during design (the tick issued when its block is next to be posted, tick
+records entering only an empty record FIFO, the delay-line fill in the search
+job cost, and two coherent-sum entries per channel), and that review added 24
+to 31. The table keeps each fault, the fix now in the design and the test
+that covers it. A run marked *not yet run* has not been made.
 
 .. list-table::
    :header-rows: 1
@@ -267,6 +271,58 @@ marked *not yet written* belongs to a feature that is not built yet.
        interval, with 500-cycle write responses; no record dropped) and
        ``sys_tick_peak`` (ticks of both clients in the round where every
        channel dumps, at 94 units with a 500-cycle write response).
+   * - 24
+     - Every search job is priced with a fixed 32 steps for refinement and
+       fine frequency. Small detecting jobs against a flooder of
+       non-detecting maximal jobs get 43% of the engine at weights 1:1, and
+       one-bin jobs about 11%.
+     - serious
+     - A job is priced by its stages in core cycles (grid passes with their
+       fills, refinement as three passes, fine frequency only with its flag,
+       the capture) and charged at dispatch. At its end the round robin
+       refunds the stages that did not start.
+     - ``search_unit`` (every pick and both deficits after each charge and
+       job end), ``search_share_w1`` and ``search_share_w3`` (small detecting
+       and non-detecting jobs against a flooder that cycles its enables, over
+       whole rounds with at least 200 victim jobs), ``search_core_unit``
+       (every real job within its price) and ``sys_search_detect`` (one job
+       of each client at the top level).
+   * - 25
+     - A closed-loop channel is disabled with a loop update still queued.
+       The generation changes only at the enable, so the old satellite's
+       writes pass between the disable and the hand-over's enable.
+     - serious
+     - The loop owns the control words only while the channel is enabled
+       with LOOP[0] set. Its writes to a disabled or draining channel are
+       answered stale and change nothing.
+     - ``sched_unit`` (loop writes to disabled and draining channels) and
+       ``rel_handover_late_loop`` (late loop writes around a hand-over, every
+       control write against the model).
+   * - 26
+     - The engine and the search engine routed only as sub-blocks leave the
+       nets between the sub-blocks unrouted and untimed.
+     - serious
+     - Both are routed whole at a reduced size set by their parameters, from
+       the one config and SDC, and their full size is timed in synthesis.
+     - ``make pnr`` of ``sx_corr`` and ``sx_search`` at reduced size,
+       *not yet run*.
+   * - 27
+     - Replicated token or direction registers share D, clock and reset, so
+       synthesis merges them and one flop drives about 100 selects again.
+     - serious
+     - Replicas are named ``*_rep_q`` and marked keep. The synthesis report
+       counts them.
+     - ``make synth-units`` (replica flop count in each unit's report).
+   * - 28
+     - A hand-over into closed loop leaves RATE from open-loop use, so a
+       rate ramp saws the new satellite's NCO, and the host cannot clear it
+       while the loop owns the words.
+     - serious
+     - The hand-over writes RATE = 0 with its undo, and the host owns the
+       control words while the channel is disabled.
+     - ``search_unit`` (RATE left at 0), ``loop_unit`` (seed behind an invalid
+       first interval), ``rel_handover_ramp`` and ``rel_handover_closed``
+       (control words and first NCO state against the model, pull-in).
    * - 29
      - A pilot raw dump at N = 4 is written as two records through one dump
        slot shared by both clients. A one-block short visit can dump 10
@@ -279,5 +335,23 @@ marked *not yet written* belongs to a feature that is not built yet.
        such dump. The 16 credits sustain that at 500-cycle responses for 16
        such dumps of a client in a round, not for a whole round.
      - ``port_unit`` (two-record dumps of both clients at the tightest
-       spacing, 500-cycle responses, every record in order) and the
-       top-level visit-pace test of N = 4 pilots with short visits.
+       spacing, 500-cycle responses, every record in order) and
+       ``sys_rec_pace`` (N = 4 pilots with short visits at 94 units, no dump
+       lost). ``sys_rec_pace_all``, with every channel an N = 4 pilot, drops
+       records and is a known issue.
+   * - 30
+     - The lost-interval flag of a channel survives a disable, and a quick
+       re-enable finds the old waiting interval and counts a loss that did
+       not happen.
+     - minor
+     - Both the flag and the waiting interval are cleared at the enable.
+     - ``disc_unit`` (re-enable with an interval waiting), ``rel_lost_reenable``
+       and ``rel_lost_overrun`` (owner's counter, cause and record flag, the
+       other client untouched).
+   * - 31
+     - The timing rule named setup only.
+     - minor
+     - Hold is met at the fast corner after placement.
+     - ``make pnr`` at both corners. The run of ``sx_sched`` stopped in
+       clock tree synthesis, where hold repair at the fast corner ran out of
+       buffers on paths from the unit's inputs (see the README).

@@ -51,7 +51,8 @@ carrier state at one sample index.
   and hands the skipped count to the next dump.
 - Scheduler: configuration and control contexts in eight 128 x 64
   register-file macros with read-modify-write, carrier and slew pending bits,
-  control writes owned by the loop mode, generation counts, admission by
+  control words owned by the loop while a closed-loop channel is enabled and
+  by the host and the search otherwise, generation counts, admission by
   per-client quota and the 94-unit total, decimated phases with per-client
   rebalancing through short visits of one to three blocks, so a moved channel
   loses no epoch and a round stays within 95 visits.
@@ -59,23 +60,28 @@ carrier state at one sample index.
   code discriminator for N = 2 to 4 with the ε test one chip inside the near
   edge, the virtual correlator and the constrained least-squares fit with one
   divide, two- and four-quadrant CORDIC phase and cross-dot frequency
-  detection, and one iterative divider shared with the loop engine.
+  detection, one iterative divider shared with the loop engine, and lost
+  intervals reported to the owning client with their channel.
 - Loop engine: second- and third-order carrier loops with FLL assist and a
   carrier-aided code loop, coefficients derived in hardware from LOOP_BW and
-  the coherent time, phase lock detector, C/N0, loss-of-lock events, and
-  closed-loop control writes on command lane 1.
+  the coherent time, phase lock detector, C/N0, loss-of-lock events,
+  closed-loop control writes on command lane 1, and a loop seeded at the
+  enable from the words written, so a hand-over pulls in in closed loop.
 - Search engine: an 8 ms snapshot in ten 256 x 256 macros tagged by client
   and capture, 64 correlators fed every cycle over up to 2,048 phases by 41
   bins with up to 8 non-coherent sums, quadratic refinement clamped to the
   window, a 128-point FFT with three-line interpolation for fine frequency,
-  two eight-entry queues under weighted deficit round robin, cancel within
-  64 cycles in any stage, and hand-over through the normal admission path.
+  two eight-entry queues under weighted deficit round robin with each job
+  priced by its stages in core cycles and the stages it did not run refunded
+  at its end, cancel within 64 cycles in any stage, and hand-over into open-
+  or closed-loop channels through the normal admission path.
 - Client ports: two AXI4-Lite maps with partition-relative channels, code
   memory and search queue, the partition lock, SLVERR on invalid accesses,
   interrupt causes for records, ring errors, ingest events, admission, search
-  results and loss of lock, and a 64-bit AXI4 manager with 16 bursts outstanding
-  per client, in-order ring commits, halt on error and a weighted share of
-  the bursts.
+  results, loss of lock and lost intervals, a LOST_INTERVALS counter per
+  client, a record intake that queues two dumps per client at the engine's
+  pace, and a 64-bit AXI4 manager with 16 bursts outstanding per client,
+  in-order ring commits, halt on error and a weighted share of the bursts.
 - Measurement tick: a start sample index and a period of at least 1 ms per
   client, issued when the tick's block is next to be posted, a wait mask of
   the client's enabled channels frozen there, one latch per channel in a
@@ -122,29 +128,38 @@ list.
 | worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,840 and 17,436 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
 | worst full-rate and decimated dump latency, ticks of both clients in the round where every channel dumps | 6,844 and 17,388 cycles, every tick record written | 7,168 and 17,920 | `make test` (sys_tick_peak) |
 | worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,642 and 16,350 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
+| worst full-rate and decimated dump latency at 94 units, N = 4 pilots writing two records per dump, short visits in the dumping rounds, 500-cycle write response | 6,973 and 17,539 cycles to the last write beat (7,473 and 18,039 to OKAY), no record dropped | 7,168 and 17,920 | `make test` (sys_rec_pace) |
+| two-record pilot dumps per client at the engine's tightest spacing (10 cycles), 500-cycle write responses | 16 dumps of each client, no record dropped | no drop | `make test` (port_unit) |
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
 | tick code phase of a decimated channel against a full-rate channel on one satellite, 4 ticks | below 0.000001 chip | 0.002 chip | `make test` (sys_tick_decim) |
 | records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,608 cycles) | 0 | `make test` (port_unit) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
-| victim's share of search cost over 200 jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.496, 0.254 and 0.502 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
-| start delay of a job queued by an idle client | 19,109 cycles | one maximal job | `make test` (search_unit) |
+| victim's share of search time over 200 jobs of large flooding jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.496, 0.254 and 0.494 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
+| share of small victim jobs (detecting, then not detecting) against a flooder that cycles its enables, over whole rounds with at least 200 victim jobs, weights 1:1 and 3:1 | 0.502 and 0.499, 0.250 and 0.249 | 0.500 and 0.250 within 5% | `make test` (search_share_w1, search_share_w3) |
+| worst start delay of those victim jobs, weights 1:1 and 3:1 | 49,785,908 and 104,221,362 cycles | one maximal job (133,543,205 cycles) | `make test` (search_share_w1, search_share_w3) |
+| start delay of a job queued by an idle client | 92,670,621 cycles | one maximal job plus 4,000 cycles | `make test` (search_unit) |
 | discriminator and loop update per interval in a 95-interval burst | 73 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
+| C/N0 against the model with the power sum past 46 bits (normalization shift of 4 to 12 bits) | within 0.1 dB | bit-exact inputs, 0.1 dB | `make test` (loop_unit) |
+| code-phase error of four closed-loop channels at 45 dB-Hz with the 15 MHz band limit, 12 ms after pull-in, RMS and worst, BOC(1,1) and BPSK(1) | 0.00004 and 0.00009 chip, 0.00747 and 0.01240 chip | a figure, not a target | `make test` (sys_code_error_boc, sys_code_error_bpsk) |
+| lost intervals with the loop intake held, owner and other client | 17 counted, cause 10 and 3 flagged records for the owner, nothing for the other client | as many as the scoreboard derives | `make test` (rel_lost_overrun) |
+| victim's share of search time at the top level, small detecting jobs against a non-detecting flooder, weights 1:1 | 0.506 over one job of each client (200 jobs not reached) | 0.500 within 5% over 200 jobs | `make test` (sys_search_detect) |
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
-| victim's share of search time over its 200 jobs against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.989 and 0.989, with 202 picks and 203 capture decisions as the rules give them | at least 0.500 and 0.750 | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst start delay of a victim job in the same runs, three jobs queued | 9,721,717 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200_cancel) |
+| victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | -136 ps (sx_corr), every unit in the table below | +175 ps | `make synth-units` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and the timing cuts and not rerun since | 98.5% | 90% | `make coverage` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 
-The latencies run from the front-end edge that delivers an epoch's last
-sample to the OKAY response of its record's burst. The search shares of
+The latency targets run from the front-end edge that delivers an epoch's
+last sample to the acceptance of the last write beat of its record, as
+`doc/overview.rst` specifies. The older latency tests measure to the OKAY
+response, which is later by the write response. The search shares of
 `search_unit` come from a behavioural stand-in datapath, so that 200 jobs of
 both clients fit in a test. At the top level two clients that both use the
-engine recapture a snapshot for every job, so the 200-job runs there use a
-flooder that cancels its jobs.
+engine recapture a snapshot for every job, so no top-level run reaches 200
+jobs of a client.
 
 `make synth-units` synthesizes each unit alone through the ORFS flow with the
 RAM wrappers mapped to fakeram and fakeregfile macros, and times it at the
@@ -176,52 +191,53 @@ setup slack +423 ps). No other unit has been laid out.
 
 ## Known issues
 
-- A hand-over into a channel whose LOOP word selects closed loop is refused,
-  because the loop owns the control words there. Software hands over in open
-  loop and then sets LOOP.
-- A maximal search job takes about 134 M cycles, 19% more than the 112 M of
-  the plan, because the plan left out the delay-line fill of each pass. The
-  job cost now charges the fill, so the shares and the quantum follow it.
-- `sys_search_fair200` and `sys_search_fair200_w3` fail. The two clients take
-  turns, so every job recaptures its snapshot, and 200 jobs of the victim
-  need about 3.3 s of simulated time. The listed runs stop after 19 ms of
-  flooding with one job of each client. Within the first quantum the clients
-  alternate whatever their weights, so the short 3:1 run also misses its
-  share. Every job is also charged 32 steps for refinement and fine
-  frequency that a job without a detection does not spend, so over a full
-  3:1 run of such jobs the victim would get more engine time than its
-  weight.
-- The discriminator's overrun strobe is not counted or reported to the owner.
+- At weights 3:1 a weight-1 client that keeps jobs queued waits, once its
+  quantum is spent, for the rest of the other client's three quanta, up to
+  222 M cycles against medium jobs, more than one maximal job
+  (`search_share_w3_wait`, listed as failing). The round robin bounds to one
+  maximal job only the start of a job queued by a client with nothing else
+  queued or running.
+- With every channel an N = 4 pilot writing raw records, each client makes
+  about 50 two-record dumps per round, more than the 16 to 24 that its 16
+  bus credits and record FIFO absorb at a 500-cycle write response, so
+  records are dropped, counted and gap-flagged (`sys_rec_pace_all`, 686 and
+  662 records). One-record dumps on every visit, and 16 two-record dumps of a
+  client per round, are carried without a drop.
+- Measured to the OKAY response instead of the last write beat, the last
+  full-rate dumps of a worst-aligned 95-visit round land up to 7,473 cycles
+  after their last sample at a 500-cycle response (`sys_rec_pace`). The
+  targets are specified at the last write beat, where they hold.
+- `sys_search_fair200` and `sys_search_fair200_w3` (`make test-long`) fail.
+  The two clients take turns, so every job recaptures its snapshot, and 200
+  jobs of the victim need about 3.3 s of simulated time. The listed runs stop
+  after 19 ms with one job of each client.
+- `sys_search_fair200_cancel` and `sys_search_fair200_cancel_w3`
+  (`make test-long`) and their 25-job versions in `make test`
+  (`sys_search_fair_cancel`, `sys_search_fair_cancel_w3`) fail their job
+  count. A cancelled job now gets back every stage that had not started, so
+  the cancelling flooder's charge no longer stands, the clients take turns
+  and every victim job recaptures. Their picks, shares and start delays
+  still pass.
+- `sys_search_detect` measures one job of each client, far from the 200 jobs
+  of the requirement, for the same reason. The 200-job shares come from the
+  search bench's stand-in datapath.
 - The code discriminator's output is within one LSB of zero for a peak within
-  0.083 chip of a tap, so the code loop has little gain there.
-- A pilot dump at N = 4 does not fit one 64-byte record and is written as two.
+  0.083 chip of a tap, so the code loop has little gain there. The BOC(1,1)
+  code error of `sys_code_error_boc` barely moves off its start, which fits
+  that dead zone, and both code-error runs end 12 ms after pull-in, before
+  the code loop has settled.
 - The hand-over writes secondary index 0 and carrier phase 0, because the
   search estimates neither.
-- The discriminator keeps two coherent-sum entries per channel, a change to
-  the plan that has not been through the design review.
-- The reference model plans every rebalancing move at the disable and frees
-  the unit at once, while the scheduler moves one channel at a time and holds
-  the unit until the short visit is written back, as `doc/scheduler.rst`
-  specifies. The scheduler bench follows the specification itself.
+- The discriminator tells a channel's waiting interval from a newer one by a
+  3-bit count, so the stale-entry rule holds while fewer than eight intervals
+  of one channel wait at once (seven enables while the oldest still waits).
+- The documents give 36 cycles per visit, while a full visit back to back
+  takes 34 cycles in the RTL, so the budgets carry two cycles of margin per
+  visit that they do not state.
 - `make coverage` is not part of CI, because it repeats every test with
-  instrumented builds and would double the time of a CI run. Its last run
-  lacked the data of `reset_core` and `sys_search_handover`, which failed
-  there.
-- Three units miss the 175 ps margin before placement: `sx_corr` at
-  -136 ps and `sx_search` at -53 ps, on high-fanout nets buffered as chains,
-  and `sx_disc` at +75 ps, on the CORDIC stage whose sign bit steers the wide
-  x and y adders. Their paths were cut once this release and measured again
-  once. The other four units meet the margin.
-- The whole block has not been synthesized on the final RTL, so the paths
-  between units are timed only against the 30% port budgets of the unit runs.
-  `make synth` keeps the large modules as hierarchy, because ABC on the
-  flattened block did not finish in an hour. Only the sample ingest has been
-  laid out, and only its synthesized netlist has been simulated (`make gls`).
-- Three changes to the plan have not been through the design review: the
-  tick is issued when its block is next to be posted rather than at any
-  earlier point, a tick record enters the record FIFO only while it is
-  empty, and the search job cost includes the delay-line fill.
-- The loop bench never drives the C/N0 noise sum past 46 bits, so the
-  normalization shift in front of the divider is not exercised.
-- `rtl/search/sx_search_fft.sv` has about 690 lines of logic after its
-  timing cuts, past the house limit of about 600, and is not yet split.
+  instrumented builds and would double the time of a CI run. Its figure
+  predates the measurement tick and this release's changes.
+- The hand-over tests, `sys_search_detect` and the code-error runs take 4 to
+  8 minutes of one core each, because every search job at the top level
+  captures an 8 ms snapshot.
+TIMING_ISSUES

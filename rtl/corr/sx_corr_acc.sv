@@ -185,13 +185,41 @@ module sx_corr_acc
     end
   end
 
+  // Token replicas, one per accumulator
+  // The token steers every accumulator, so each 24-bit accumulator gets its
+  // own copy of first and accumulate, loaded alongside the sum token. They
+  // are kept apart because synthesis would otherwise merge them into one flop.
+  localparam int unsigned NumSides = 2;
+  localparam int unsigned SideOld = 0;
+  localparam int unsigned SideNew = 1;
+  localparam int unsigned NumSlices = NumSides * NumCorr * NumParts;
+
+  logic [NumSides-1:0][NumCorr-1:0][NumParts-1:0] first_rep_q;
+  logic [NumSides-1:0][NumCorr-1:0][NumParts-1:0] accumulate_rep_q;
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_token_rep
+    localparam int unsigned Side = slice / (NumCorr * NumParts);
+    localparam int unsigned Corr = (slice / NumParts) % NumCorr;
+    localparam int unsigned Part = slice % NumParts;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_rep_q[Side][Corr][Part]      <= 1'b0;
+        accumulate_rep_q[Side][Corr][Part] <= 1'b0;
+      end else begin
+        first_rep_q[Side][Corr][Part]      <= quad_token_q.first;
+        accumulate_rep_q[Side][Corr][Part] <= quad_token_q.valid && quad_token_q.compute;
+      end
+    end
+  end
+
   // Accumulate with saturation
   assign init_slot_o = sum_token_q.slot;
 
-  corr_t [NumCorr-1:0] old_acc_q;
-  corr_t [NumCorr-1:0] old_acc_d;
-  corr_t [NumCorr-1:0] new_acc_q;
-  corr_t [NumCorr-1:0] new_acc_d;
+  acc_t [NumSides-1:0][NumCorr-1:0][NumParts-1:0] acc_q;
+  acc_t [NumSides-1:0][NumCorr-1:0][NumParts-1:0] acc_d;
+  logic [NumSides-1:0][NumCorr-1:0][NumParts-1:0] clamped;
   logic old_sat_q;
   logic old_sat_d;
   logic new_sat_q;
@@ -201,41 +229,40 @@ module sx_corr_acc
   assign accumulate = sum_token_q.valid && sum_token_q.compute;
 
   always_comb begin
-    corr_t [NumCorr-1:0] old_base;
-    corr_t [NumCorr-1:0] new_base;
-    logic old_clamped;
-    logic new_clamped;
-
-    old_base = sum_token_q.first ? init_acc_i : old_acc_q;
-    new_base = sum_token_q.first ? '0 : new_acc_q;
-    old_clamped = 1'b0;
-    new_clamped = 1'b0;
-
     for (int corr = 0; corr < NumCorr; corr++) begin
-      sat_result_t old_i;
-      sat_result_t old_q;
-      sat_result_t new_i;
-      sat_result_t new_q;
+      for (int part = 0; part < NumParts; part++) begin
+        acc_t old_base;
+        acc_t new_base;
+        acc_t init_part;
+        sat_result_t old_sum;
+        sat_result_t new_sum;
 
-      old_i = saturating_add(old_base[corr].i, old_sum_q[corr][PartI]);
-      old_q = saturating_add(old_base[corr].q, old_sum_q[corr][PartQ]);
-      new_i = saturating_add(new_base[corr].i, new_sum_q[corr][PartI]);
-      new_q = saturating_add(new_base[corr].q, new_sum_q[corr][PartQ]);
+        init_part = part == PartI ? init_acc_i[corr].i : init_acc_i[corr].q;
+        old_base = first_rep_q[SideOld][corr][part] ? init_part : acc_q[SideOld][corr][part];
+        new_base = first_rep_q[SideNew][corr][part] ? '0 : acc_q[SideNew][corr][part];
+        old_sum = saturating_add(old_base, old_sum_q[corr][part]);
+        new_sum = saturating_add(new_base, new_sum_q[corr][part]);
 
-      old_acc_d[corr] = '{q: old_q.value, i: old_i.value};
-      new_acc_d[corr] = '{q: new_q.value, i: new_i.value};
-      old_clamped = old_clamped | old_i.clamped | old_q.clamped;
-      new_clamped = new_clamped | new_i.clamped | new_q.clamped;
+        acc_d[SideOld][corr][part] = old_sum.value;
+        acc_d[SideNew][corr][part] = new_sum.value;
+        clamped[SideOld][corr][part] = old_sum.clamped;
+        clamped[SideNew][corr][part] = new_sum.clamped;
+      end
     end
 
-    old_sat_d = (sum_token_q.first ? init_sat_i : old_sat_q) | old_clamped;
-    new_sat_d = (sum_token_q.first ? 1'b0 : new_sat_q) | new_clamped;
+    old_sat_d = (sum_token_q.first ? init_sat_i : old_sat_q) | (|clamped[SideOld]);
+    new_sat_d = (sum_token_q.first ? 1'b0 : new_sat_q) | (|clamped[SideNew]);
   end
 
   always_ff @(posedge clk_i) begin
-    if (accumulate) begin
-      old_acc_q <= old_acc_d;
-      new_acc_q <= new_acc_d;
+    for (int side = 0; side < NumSides; side++) begin
+      for (int corr = 0; corr < NumCorr; corr++) begin
+        for (int part = 0; part < NumParts; part++) begin
+          if (accumulate_rep_q[side][corr][part]) begin
+            acc_q[side][corr][part] <= acc_d[side][corr][part];
+          end
+        end
+      end
     end
   end
 
@@ -265,10 +292,13 @@ module sx_corr_acc
 
   assign done_valid_o = done_valid_q;
   assign done_slot_o  = done_slot_q;
-  assign old_acc_o    = old_acc_q;
   assign old_sat_o    = old_sat_q;
-  assign new_acc_o    = new_acc_q;
   assign new_sat_o    = new_sat_q;
+
+  for (genvar corr = 0; corr < NumCorr; corr++) begin : gen_acc_out
+    assign old_acc_o[corr] = '{q: acc_q[SideOld][corr][PartQ], i: acc_q[SideOld][corr][PartI]};
+    assign new_acc_o[corr] = '{q: acc_q[SideNew][corr][PartQ], i: acc_q[SideNew][corr][PartI]};
+  end
 
   // Visits never interleave in the trees
 `ifdef SX_ASSERTIONS_ON
@@ -292,6 +322,8 @@ module sx_corr_acc
   `SX_ASSERT(SameSlotInVisit,
              sum_token_q.valid && !sum_token_q.first |-> sum_token_q.slot == done_slot_q)
   `SX_ASSERT(NoComputeGap, open_q |-> sum_token_q.valid)
+  `SX_ASSERT(FirstReplicas, first_rep_q == {NumSlices{sum_token_q.first}})
+  `SX_ASSERT(AccumulateReplicas, accumulate_rep_q == {NumSlices{accumulate}})
   `SX_ASSERT_KNOWN(DoneKnown, done_valid_o)
   `SX_ASSERT_KNOWN(AccKnown, done_valid_o && done_compute_q ? {old_acc_o, new_acc_o} : '0)
 `endif

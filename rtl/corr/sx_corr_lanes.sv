@@ -180,17 +180,23 @@ module sx_corr_lanes
   endfunction
 
   logic [LanesPerWord-1:0][CarrPhaseW-1:0] phase_offset_q;
-  logic [LanesPerWord-1:0][ CodeFracW-1:0] frac_offset_q;
+  logic [LanesPerWord-1:0][CodeFracW-1:0] frac_offset_q;
+  logic [CarrPhaseW-1:0] phase_advance_q;
+  logic [RunFracW-1:0] frac_advance_q;
   logic [LanesPerWord-1:0][CarrPhaseW-1:0] phase_q;
-  logic [LanesPerWord-1:0][  RunFracW-1:0] frac_q;
+  logic [LanesPerWord-1:0][RunFracW-1:0] frac_q;
 
   // Lane offsets and running state
+  // The steps are copied for the advance, so the visit's step fields drive
+  // only the lane multiples.
   always_ff @(posedge clk_i) begin
     if (setup_i) begin
       for (int lane = 0; lane < LanesPerWord; lane++) begin
         phase_offset_q[lane] <= lane_multiple(carr_step_i, lane);
         frac_offset_q[lane]  <= lane_multiple(code_step_i, lane);
       end
+      phase_advance_q <= carr_step_i << LaneIndexW;
+      frac_advance_q  <= run_frac_t'(code_step_i) << LaneIndexW;
     end
   end
 
@@ -202,8 +208,8 @@ module sx_corr_lanes
       end
     end else if (advance_i) begin
       for (int lane = 0; lane < LanesPerWord; lane++) begin
-        phase_q[lane] <= phase_q[lane] + (carr_step_i << LaneIndexW);
-        frac_q[lane]  <= frac_q[lane] + (run_frac_t'(code_step_i) << LaneIndexW);
+        phase_q[lane] <= phase_q[lane] + phase_advance_q;
+        frac_q[lane]  <= frac_q[lane] + frac_advance_q;
       end
     end
   end

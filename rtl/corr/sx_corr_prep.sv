@@ -45,7 +45,6 @@ module sx_corr_prep
   localparam int unsigned LenW = ChipW + 1;
   localparam int unsigned SpanBlocksW = 24;
   localparam int unsigned CodeRateUsedW = 27;
-  localparam int unsigned CrossedW = 24;
   localparam int unsigned AdvanceW = CodeFracW + 6;
   localparam int unsigned RelAddrW = CodeAddrW + 1;
 
@@ -104,7 +103,9 @@ module sx_corr_prep
   logic [ChipW-1:0] span_chip;
   logic [CodeFracW-1:0] span_frac;
   logic [SecW-1:0] span_sec;
-  logic [CrossedW-1:0] span_crossed;
+  logic span_crossed;
+  logic [EpochW-1:0] span_epoch;
+  logic [SkippedW-1:0] span_skipped;
   logic [ChipW-1:0] span_chip_mod;
   logic [ChipW-1:0] span_start_mod;
   logic [CarrPhaseW-1:0] span_phase;
@@ -233,12 +234,12 @@ module sx_corr_prep
             chip_mod_d = span_chip_mod;
             nco_d.epoch_invalid = 1'b1;
             nco_d.epoch_span = 1'b1;
-            if (span_crossed != '0) begin
-              nco_d.epoch = nco.epoch + EpochW'(span_crossed);
+            if (span_crossed) begin
+              nco_d.epoch = span_epoch;
               nco_d.acc = '0;
               nco_d.epoch_sat = 1'b0;
               nco_d.taps_n = visit_q.cfg.taps_n;
-              nco_d.skipped = skipped_sum;
+              nco_d.skipped = span_skipped;
             end
           end
         end
@@ -295,13 +296,8 @@ module sx_corr_prep
     endcase
   end
 
-  // Epochs dropped by a span, saturating
-  always_comb begin
-    logic [CrossedW:0] total;
-    total = (CrossedW + 1)'(nco.skipped) +
-        (state_q == PrepSpan ? (CrossedW + 1)'(span_crossed) : (CrossedW + 1)'(1));
-    skipped_sum = total[CrossedW:SkippedW] != '0 ? '1 : SkippedW'(total);
-  end
+  // Epoch dropped by a void visit, saturating
+  assign skipped_sum = &nco.skipped ? nco.skipped : nco.skipped + 1'b1;
 
   // Tracking settings carried by every dump
   trk_cfg_t visit_trk;
@@ -497,11 +493,15 @@ module sx_corr_prep
       .carr_freq_i     (nco.carr_freq),
       .carr_rate_i     (visit_q.ctl.carr_rate),
       .slew_chips_i    (visit_q.ctl.slew[SlewW-1-:16]),
+      .epoch_i         (nco.epoch),
+      .skipped_i       (nco.skipped),
       .done_o          (span_done),
       .chip_o          (span_chip),
       .frac_o          (span_frac),
       .sec_o           (span_sec),
       .crossed_o       (span_crossed),
+      .epoch_o         (span_epoch),
+      .skipped_o       (span_skipped),
       .chip_mod_dump_o (span_chip_mod),
       .start_mod_dump_o(span_start_mod),
       .carr_phase_o    (span_phase),

@@ -4,7 +4,8 @@
 // modulo L and D, with the secondary index reduced digit by digit as the
 // quotient of T / L comes out. Without a span only the small reductions run
 // (chip mod D and the slew modulo L and D), and done_o follows start_i by
-// seven cycles instead of fifteen.
+// seven cycles instead of fifteen. A span also adds the boundaries it crossed
+// to the epoch count and, saturating, to the skipped count.
 
 `include "sx_assert.svh"
 
@@ -32,11 +33,15 @@ module sx_corr_span
     input  logic signed [    CarrFreqW-1:0] carr_freq_i,
     input  logic signed [    CarrRateW-1:0] carr_rate_i,
     input  logic signed [             15:0] slew_chips_i,
+    input  logic        [       EpochW-1:0] epoch_i,
+    input  logic        [     SkippedW-1:0] skipped_i,
     output logic                            done_o,
     output logic        [        ChipW-1:0] chip_o,
     output logic        [    CodeFracW-1:0] frac_o,
     output logic        [         SecW-1:0] sec_o,
-    output logic        [     CrossedW-1:0] crossed_o,
+    output logic                            crossed_o,
+    output logic        [       EpochW-1:0] epoch_o,
+    output logic        [     SkippedW-1:0] skipped_o,
     output logic        [        ChipW-1:0] chip_mod_dump_o,
     output logic        [        ChipW-1:0] start_mod_dump_o,
     output logic        [   CarrPhaseW-1:0] carr_phase_o,
@@ -71,6 +76,35 @@ module sx_corr_span
   logic [PhaseProductW-1:0] carr_step;
   logic slew_negative;
   logic [SlewChipW-1:0] slew_magnitude;
+
+  // Span length replicas
+  // K fans out to eleven multipliers, so each one reads its own copy of the
+  // half of K it needs, loaded at the start. The copies are kept apart because
+  // synthesis would otherwise merge them.
+  localparam int unsigned BlocksLowW = 16;
+  localparam int unsigned BlocksHighW = SpanBlocksW - BlocksLowW;
+
+  typedef enum logic [2:0] {
+    LowKcLl,
+    LowKcLh,
+    LowKsLl,
+    LowKsLh,
+    LowKrLl,
+    LowKrLh,
+    NumLowProducts
+  } low_product_e;
+
+  typedef enum logic [2:0] {
+    HighKcHl,
+    HighKcHh,
+    HighKsHl,
+    HighKrHl,
+    HighKrHh,
+    NumHighProducts
+  } high_product_e;
+
+  logic [NumLowProducts-1:0][BlocksLowW-1:0] blocks_low_rep_q;
+  logic [NumHighProducts-1:0][BlocksHighW-1:0] blocks_high_rep_q;
 
   // Partial products
   logic [31:0] kc_ll_q;
@@ -132,7 +166,11 @@ module sx_corr_span
   logic [ChipW-1:0] chip_q;
   logic [CodeFracW-1:0] frac_q;
   logic [SecW-1:0] sec_q;
-  logic [CrossedW-1:0] crossed_q;
+  logic [EpochW-1:0] epoch_base_q;
+  logic [CrossedW:0] skipped_base_q;
+  logic crossed_any_q;
+  logic [EpochW-1:0] epoch_q;
+  logic [SkippedW-1:0] skipped_q;
   logic [ChipW-1:0] chip_mod_dump_q;
   logic [ChipW-1:0] start_mod_dump_q;
   logic [CarrPhaseW-1:0] carr_phase_q;
@@ -188,21 +226,39 @@ module sx_corr_span
     end
   end
 
+  for (genvar product = 0; product < NumLowProducts; product++) begin : gen_blocks_low_rep
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (small_load) begin
+        blocks_low_rep_q[product] <= blocks_i[BlocksLowW-1:0];
+      end
+    end
+  end
+
+  for (genvar product = 0; product < NumHighProducts; product++) begin : gen_blocks_high_rep
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (small_load) begin
+        blocks_high_rep_q[product] <= blocks_i[SpanBlocksW-1:BlocksLowW];
+      end
+    end
+  end
+
   // Multiply stage
   always_ff @(posedge clk_i) begin
     if (state_q == SpanMultiply) begin
-      kc_ll_q <= blocks_i[15:0] * code_rate_i[15:0];
-      kc_lh_q <= blocks_i[15:0] * code_rate_i[26:16];
-      kc_hl_q <= blocks_i[23:16] * code_rate_i[15:0];
-      kc_hh_q <= blocks_i[23:16] * code_rate_i[26:16];
-      ks_ll_q <= PhaseProductW'(blocks_i[15:0] * carr_step[15:0]);
+      kc_ll_q <= blocks_low_rep_q[LowKcLl] * code_rate_i[15:0];
+      kc_lh_q <= blocks_low_rep_q[LowKcLh] * code_rate_i[26:16];
+      kc_hl_q <= blocks_high_rep_q[HighKcHl] * code_rate_i[15:0];
+      kc_hh_q <= blocks_high_rep_q[HighKcHh] * code_rate_i[26:16];
+      ks_ll_q <= PhaseProductW'(blocks_low_rep_q[LowKsLl] * carr_step[15:0]);
       // The cross terms of K S only reach bits 25:16, so ten bits of each do
-      ks_lh_q <= 10'(blocks_i[9:0] * carr_step[25:16]);
-      ks_hl_q <= 10'(blocks_i[23:16] * carr_step[9:0]);
-      kr_ll_q <= blocks_i[15:0] * carr_rate_i[15:0];
-      kr_lh_q <= $signed({1'b0, blocks_i[15:0]}) * $signed(carr_rate_i[31:16]);
-      kr_hl_q <= blocks_i[23:16] * carr_rate_i[15:0];
-      kr_hh_q <= $signed({1'b0, blocks_i[23:16]}) * $signed(carr_rate_i[31:16]);
+      ks_lh_q <= 10'(blocks_low_rep_q[LowKsLh][9:0] * carr_step[25:16]);
+      ks_hl_q <= 10'(blocks_high_rep_q[HighKsHl] * carr_step[9:0]);
+      kr_ll_q <= blocks_low_rep_q[LowKrLl] * carr_rate_i[15:0];
+      kr_lh_q <= $signed({1'b0, blocks_low_rep_q[LowKrLh]}) * $signed(carr_rate_i[31:16]);
+      kr_hl_q <= blocks_high_rep_q[HighKrHl] * carr_rate_i[15:0];
+      kr_hh_q <= $signed({1'b0, blocks_high_rep_q[HighKrHh]}) * $signed(carr_rate_i[31:16]);
     end
   end
 
@@ -360,7 +416,6 @@ module sx_corr_span
         chip_q <= ChipW'(len_remainder);
         frac_q <= position_q[CodeFracW-1:0];
         sec_q <= SecW'(sec_sum >= sec_len ? sec_sum - sec_len : sec_sum);
-        crossed_q <= dump_quotient - CrossedW'(chip_quotient);
         chip_mod_dump_q <= ChipW'(dump_remainder);
         carr_phase_q <= phase_q;
         carr_freq_q <= freq_q;
@@ -368,10 +423,36 @@ module sx_corr_span
         chip_q <= chip_i;
         frac_q <= frac_i;
         sec_q <= sec_i;
-        crossed_q <= '0;
         chip_mod_dump_q <= ChipW'(chip_remainder);
         carr_phase_q <= carr_phase_i;
         carr_freq_q <= carr_freq_i;
+      end
+    end
+  end
+
+  // Boundaries crossed
+  // floor(c0 / D) is known well before floor(T / D), so it is taken off the
+  // counts first and the final cycle holds one add.
+  always_ff @(posedge clk_i) begin
+    if (state_q == SpanDivide && chip_div_done) begin
+      epoch_base_q   <= epoch_i - EpochW'(chip_quotient);
+      skipped_base_q <= (CrossedW + 1)'(skipped_i) - (CrossedW + 1)'(chip_quotient);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == SpanFinal) begin
+      if (span_i) begin
+        logic [CrossedW:0] skipped_total;
+
+        skipped_total = skipped_base_q + (CrossedW + 1)'(dump_quotient);
+        crossed_any_q <= dump_quotient != CrossedW'(chip_quotient);
+        epoch_q <= epoch_base_q + EpochW'(dump_quotient);
+        skipped_q <= skipped_total[CrossedW:SkippedW] != '0 ? '1 : SkippedW'(skipped_total);
+      end else begin
+        crossed_any_q <= 1'b0;
+        epoch_q <= epoch_i;
+        skipped_q <= skipped_i;
       end
     end
   end
@@ -380,7 +461,9 @@ module sx_corr_span
   assign chip_o = chip_q;
   assign frac_o = frac_q;
   assign sec_o = sec_q;
-  assign crossed_o = crossed_q;
+  assign crossed_o = crossed_any_q;
+  assign epoch_o = epoch_q;
+  assign skipped_o = skipped_q;
   assign chip_mod_dump_o = chip_mod_dump_q;
   assign start_mod_dump_o = start_mod_dump_q;
   assign carr_phase_o = carr_phase_q;
@@ -398,7 +481,7 @@ module sx_corr_span
   `SX_ASSERT(OperandsHeld, state_q != SpanIdle |-> $stable
                            ({span_i, decim_i, blocks_i, code_rate_i, chip_i, frac_i, sec_i,
                              prim_len_m1_i, sec_len_m1_i, dump_len_m1_i, carr_phase_i, carr_freq_i,
-                             carr_rate_i, slew_chips_i}))
+                             carr_rate_i, slew_chips_i, epoch_i, skipped_i}))
   `SX_ASSERT(SpanDoneBound, state_q == SpanMultiply |-> ##13 state_q == SpanFinal)
   `SX_ASSERT_KNOWN(DoneKnown, done_o)
 

@@ -17,8 +17,11 @@ foreach clock {clk fe_clk} {
 set sta_recovery_removal_checks_enabled 0
 
 # Cells and macros
+# Replicas of a fan-out register are named *_rep_q in the RTL and kept apart
+# in synthesis, so we count their flops by that name.
 set cells 0
 set flops 0
+set replicas 0
 array set macros {}
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
@@ -28,10 +31,13 @@ foreach inst [[ord::get_db_block] getInsts] {
     incr cells
     if {[regexp {DFF|DHL|DLL} [$master getName]]} {
       incr flops
+      if {[regexp {_rep_q(\[|\$|$)} [$inst getName]]} {
+        incr replicas
+      }
     }
   }
 }
-puts "$design: $cells standard cells, $flops flops"
+puts "$design: $cells standard cells, $flops flops, $replicas replica flops"
 foreach name [lsort [array names macros]] {
   puts "$design: $macros($name) x $name"
 }

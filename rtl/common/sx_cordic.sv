@@ -69,47 +69,106 @@ module sx_cordic #(
       24'd0
   };
 
+  // Direction replicas
+  // The sign of Y steers the X, Y and Z adders of the next iteration. Each
+  // slice of those adders reads its own copy of the sign, loaded from the
+  // adder that produces Y, so no one flop drives a whole datapath. The copies
+  // are kept apart because synthesis would otherwise merge them.
+  localparam int unsigned SliceW = 8;
+  localparam int unsigned CordSlices = (CordW + SliceW - 1) / SliceW;
+  localparam int unsigned AngleSlices = (AngleW + SliceW - 1) / SliceW;
+  localparam int unsigned XFirst = 0;
+  localparam int unsigned YFirst = CordSlices;
+  localparam int unsigned ZFirst = 2 * CordSlices;
+  localparam int unsigned NumReps = 2 * CordSlices + AngleSlices;
+
+  typedef logic [NumReps-1:0] dir_t;
+
   logic [Stages-1:0] valid_q;
   cord_t x_q[Stages];
   cord_t y_q[Stages];
   angle_t z_q[Stages];
+  dir_t dir_rep_q[Iterations];
   logic [TagW-1:0] tag_q[Stages];
+
+  // One direction bit per bit of an adder operand
+  function automatic cord_t cord_mask(dir_t dir, int unsigned first);
+    cord_t mask;
+    for (int unsigned b = 0; b < CordW; b++) begin
+      mask[b] = dir[first+b/SliceW];
+    end
+    return mask;
+  endfunction
+
+  function automatic angle_t angle_mask(dir_t dir);
+    angle_t mask;
+    for (int unsigned b = 0; b < AngleW; b++) begin
+      mask[b] = dir[ZFirst+b/SliceW];
+    end
+    return mask;
+  endfunction
 
   // Half-cycle turn
   cord_t x_in;
   cord_t y_in;
+  cord_t y_turned;
 
   assign x_in = cord_t'(in_x_i) <<< Guard;
   assign y_in = cord_t'(in_y_i) <<< Guard;
+  assign y_turned = in_x_i[InW-1] ? -y_in : y_in;
 
   // The sign tests read the top bit directly, because a compare against zero
   // comes out of synthesis as a chain over every bit.
   always_ff @(posedge clk_i) begin
     if (in_x_i[InW-1]) begin
       x_q[0] <= -x_in;
-      y_q[0] <= -y_in;
       z_q[0] <= in_quad4_i ? angle_t'(1) << (AngleW - 1) : '0;
     end else begin
       x_q[0] <= x_in;
-      y_q[0] <= y_in;
       z_q[0] <= '0;
     end
+    y_q[0]   <= y_turned;
     tag_q[0] <= in_tag_i;
   end
 
   // Micro-rotations
+  // A negative Y turns the vector the other way: X -= Y >>> i, Y += X >>> i
+  // and Z -= A_i, each written as an add of the inverted operand plus one.
+  cord_t y_next[Iterations];
+
   for (genvar i = 0; i < Iterations; i++) begin : gen_iteration
+    cord_t  x_mask;
+    cord_t  y_mask;
+    angle_t z_mask;
+
+    assign x_mask = cord_mask(dir_rep_q[i], XFirst);
+    assign y_mask = ~cord_mask(dir_rep_q[i], YFirst);
+    assign z_mask = angle_mask(dir_rep_q[i]);
+    assign y_next[i] = y_q[i] + ((x_q[i] >>> i) ^ y_mask) + cord_t'(!dir_rep_q[i][YFirst]);
+
     always_ff @(posedge clk_i) begin
-      if (!y_q[i][CordW-1]) begin
-        x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] + AtanTable[i];
-      end else begin
-        x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] - AtanTable[i];
-      end
+      x_q[i+1]   <= x_q[i] + ((y_q[i] >>> i) ^ x_mask) + cord_t'(dir_rep_q[i][XFirst]);
+      y_q[i+1]   <= y_next[i];
+      z_q[i+1]   <= z_q[i] + (AtanTable[i] ^ z_mask) + angle_t'(dir_rep_q[i][ZFirst]);
       tag_q[i+1] <= tag_q[i];
+    end
+  end
+
+  // Copies of the sign of each new Y
+  for (genvar i = 0; i < Iterations; i++) begin : gen_dir_stage
+    logic negative;
+
+    if (i == 0) begin : gen_turn
+      assign negative = y_turned[CordW-1];
+    end else begin : gen_rotate
+      assign negative = y_next[i-1][CordW-1];
+    end
+
+    for (genvar rep = 0; rep < NumReps; rep++) begin : gen_dir_rep
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        dir_rep_q[i][rep] <= negative;
+      end
     end
   end
 
@@ -138,6 +197,10 @@ module sx_cordic #(
     out_mag_o   <= MagW'(x_q[Stages-1] >>> Guard);
     out_angle_o <= angle_rounded;
     out_tag_o   <= tag_q[Stages-1];
+  end
+
+  for (genvar i = 0; i < Iterations; i++) begin : gen_dir_check
+    `SX_ASSERT(DirectionReplicas, valid_q[i] |-> dir_rep_q[i] == {NumReps{y_q[i][CordW-1]}})
   end
 
   `SX_ASSERT_KNOWN(ValidKnown, out_valid_o)

@@ -397,7 +397,7 @@ state-case defaults    the state case of ``sx_corr``, ``sx_corr_span``,
                        state that is ever assigned, so only an unused encoding of
                        the state register reaches its ``default`` arm
 table defaults         the tables in ``sx_loop_log`` (log mantissa) and
-                       ``sx_search_fft`` (twiddles) list all 64 values of their
+                       ``sx_search_fft_twiddle`` list all 64 values of their
                        6-bit index
 =====================  ==========================================================
 

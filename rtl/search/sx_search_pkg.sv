@@ -6,6 +6,19 @@ package sx_search_pkg;
   localparam int unsigned SubBlocks = 64;
   localparam int unsigned SubW = 24;  // sub-block correlation I/Q width, signed
 
+  // Fine-frequency FFT
+  localparam int unsigned FftPoints = 128;
+  localparam int unsigned FftAddrW = 7;
+  localparam int unsigned FftWordW = 2 * SubW;  // RAM word, imaginary part above real
+  localparam int unsigned FftDataW = 18;
+  localparam int unsigned FftTwiddleW = 16;
+  localparam int unsigned FftPowerW = 2 * FftDataW + 1;
+
+  typedef struct packed {
+    logic signed [FftDataW-1:0] re;
+    logic signed [FftDataW-1:0] im;
+  } fft_point_t;
+
   // Result of one job from sx_search_core
   typedef struct packed {
     logic               cancelled;

@@ -8,6 +8,9 @@ rtl/search/sx_search_queue.sv
 rtl/search/sx_search_wdrr.sv
 rtl/search/sx_search_fine_div.sv
 rtl/search/sx_search_fine_sqrt.sv
+rtl/search/sx_search_fft_twiddle.sv
+rtl/search/sx_search_fft_bfly.sv
+rtl/search/sx_search_fft_scan.sv
 rtl/search/sx_search_fft.sv
 rtl/search/sx_search_fine.sv
 rtl/search/sx_search_handover_mul.sv

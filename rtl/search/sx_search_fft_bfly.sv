@@ -1,0 +1,177 @@
+// Butterfly datapath of the fine-frequency FFT. Word a and then word b of a
+// butterfly arrive one cycle apart from the RAM word register, b is multiplied
+// by the twiddle in two half products per multiply, and the rounded product is
+// added to and taken from a. Both results are halved, and y is held one cycle
+// longer so that the write port takes x and then y.
+
+`include "sx_assert.svh"
+
+module sx_search_fft_bfly
+  import sx_search_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [FftWordW-1:0] word_i,
+    input  logic [         5:0] twiddle_i,
+    input  logic                first_a_i,
+    input  logic                first_b_i,
+    input  logic [         3:0] raise_i,
+    input  logic [         3:0] shift_i,
+    output logic [FftWordW-1:0] x_word_o,
+    output logic [FftWordW-1:0] y_word_o
+);
+
+  localparam int unsigned HalfW = FftWordW / 2;
+  localparam int unsigned TwFrac = 14;
+  localparam int unsigned TwLowW = FftTwiddleW / 2;
+  localparam int unsigned ProdW = FftDataW + FftTwiddleW;
+  localparam int unsigned PartW = FftDataW + TwLowW + 1;
+  localparam int unsigned NumParts = 2;
+  localparam int unsigned PartRe = 0;
+  localparam int unsigned PartIm = 1;
+
+  typedef logic signed [FftDataW-1:0] data_t;
+  typedef logic signed [FftTwiddleW-1:0] twiddle_t;
+
+  // Two half products of one multiply, high twiddle byte and low byte
+  typedef struct packed {
+    logic signed [PartW-1:0] high;
+    logic signed [PartW-1:0] low;
+  } part_t;
+
+  // Half products b * w_high and b * w_low, with w = w_high * 2^8 + w_low
+  function automatic part_t half_products(data_t b, twiddle_t w);
+    part_t p;
+    p.high = PartW'(b * $signed(w[FftTwiddleW-1:TwLowW]));
+    p.low  = PartW'(b * $signed({1'b0, w[TwLowW-1:0]}));
+    return p;
+  endfunction
+
+  function automatic logic signed [ProdW-1:0] join_products(part_t p);
+    return (ProdW'(p.high) <<< TwLowW) + ProdW'(p.low);
+  endfunction
+
+  function automatic logic [FftWordW-1:0] pack(fft_point_t p);
+    return {HalfW'(p.im), HalfW'(p.re)};
+  endfunction
+
+  // First-stage tags
+  // The first stage scales word a and zeroes word b, the padding. Each of the
+  // real and imaginary parts reads its own copy of the two tags, kept apart
+  // from its twin so that synthesis does not merge them.
+  logic [NumParts-1:0] first_a_rep_q;
+  logic [NumParts-1:0] first_b_rep_q;
+
+  for (genvar part = 0; part < NumParts; part++) begin : gen_first_rep
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_a_rep_q[part] <= 1'b0;
+        first_b_rep_q[part] <= 1'b0;
+      end else begin
+        first_a_rep_q[part] <= first_a_i;
+        first_b_rep_q[part] <= first_b_i;
+      end
+    end
+  end
+
+  // Pipeline registers
+  // A butterfly enters every two cycles and each register is read exactly one
+  // cycle after it is written, so none needs an enable. The write port only
+  // takes x and y for a butterfly in flight.
+  fft_point_t a1_q;
+  fft_point_t a2_q;
+  fft_point_t a3_q;
+  fft_point_t a4_q;
+  twiddle_t w_re_q;
+  twiddle_t w_im_q;
+  part_t rr_part_q;
+  part_t ii_part_q;
+  part_t ri_part_q;
+  part_t ir_part_q;
+  logic signed [ProdW-1:0] rr_q;
+  logic signed [ProdW-1:0] ii_q;
+  logic signed [ProdW-1:0] ri_q;
+  logic signed [ProdW-1:0] ir_q;
+  logic signed [FftDataW:0] tr_q;
+  logic signed [FftDataW:0] ti_q;
+  fft_point_t x_q;
+  fft_point_t y_q;
+  fft_point_t y_hold_q;
+
+  fft_point_t word;
+  fft_point_t a_in;
+  fft_point_t b_in;
+  twiddle_t w_re;
+  twiddle_t w_im;
+  logic signed [FftDataW+1:0] sum_re;
+  logic signed [FftDataW+1:0] sum_im;
+  logic signed [FftDataW+1:0] dif_re;
+  logic signed [FftDataW+1:0] dif_im;
+  logic signed [ProdW:0] t_re_full;
+  logic signed [ProdW:0] t_im_full;
+
+  sx_search_fft_twiddle u_twiddle (
+      .index_i(twiddle_i),
+      .re_o   (w_re),
+      .im_o   (w_im)
+  );
+
+  // Butterfly arithmetic
+  assign word.re = word_i[FftDataW-1:0];
+  assign word.im = word_i[HalfW+FftDataW-1:HalfW];
+
+  always_comb begin
+    a_in = word;
+    if (first_a_rep_q[PartRe]) begin
+      a_in.re = FftDataW'(($signed(word_i[SubW-1:0]) <<< raise_i) >>> shift_i);
+    end
+    if (first_a_rep_q[PartIm]) begin
+      a_in.im = FftDataW'(($signed(word_i[HalfW+SubW-1:HalfW]) <<< raise_i) >>> shift_i);
+    end
+    b_in.re = first_b_rep_q[PartRe] ? '0 : word.re;
+    b_in.im = first_b_rep_q[PartIm] ? '0 : word.im;
+    t_re_full = (ProdW + 1)'(rr_q) - (ProdW + 1)'(ii_q) + (ProdW + 1)'(1 << (TwFrac - 1));
+    t_im_full = (ProdW + 1)'(ri_q) + (ProdW + 1)'(ir_q) + (ProdW + 1)'(1 << (TwFrac - 1));
+    sum_re = (FftDataW + 2)'(a4_q.re) + (FftDataW + 2)'(tr_q);
+    sum_im = (FftDataW + 2)'(a4_q.im) + (FftDataW + 2)'(ti_q);
+    dif_re = (FftDataW + 2)'(a4_q.re) - (FftDataW + 2)'(tr_q);
+    dif_im = (FftDataW + 2)'(a4_q.im) - (FftDataW + 2)'(ti_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    a1_q      <= a_in;
+    w_re_q    <= w_re;
+    w_im_q    <= w_im;
+
+    a2_q      <= a1_q;
+    rr_part_q <= half_products(b_in.re, w_re_q);
+    ii_part_q <= half_products(b_in.im, w_im_q);
+    ri_part_q <= half_products(b_in.re, w_im_q);
+    ir_part_q <= half_products(b_in.im, w_re_q);
+
+    a3_q      <= a2_q;
+    rr_q      <= join_products(rr_part_q);
+    ii_q      <= join_products(ii_part_q);
+    ri_q      <= join_products(ri_part_q);
+    ir_q      <= join_products(ir_part_q);
+
+    a4_q      <= a3_q;
+    tr_q      <= (FftDataW + 1)'(t_re_full >>> TwFrac);
+    ti_q      <= (FftDataW + 1)'(t_im_full >>> TwFrac);
+
+    x_q.re    <= FftDataW'(sum_re >>> 1);
+    x_q.im    <= FftDataW'(sum_im >>> 1);
+    y_q.re    <= FftDataW'(dif_re >>> 1);
+    y_q.im    <= FftDataW'(dif_im >>> 1);
+
+    y_hold_q  <= y_q;
+  end
+
+  assign x_word_o = pack(x_q);
+  assign y_word_o = pack(y_hold_q);
+
+  `SX_ASSERT(FirstAReplicasAgree, first_a_rep_q[PartRe] == first_a_rep_q[PartIm])
+  `SX_ASSERT(FirstBReplicasAgree, first_b_rep_q[PartRe] == first_b_rep_q[PartIm])
+
+endmodule

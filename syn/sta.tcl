@@ -31,7 +31,7 @@ foreach inst [[ord::get_db_block] getInsts] {
     incr cells
     if {[regexp {DFF|DHL|DLL} [$master getName]]} {
       incr flops
-      if {[regexp {_rep_q(\[|\$|$)} [$inst getName]]} {
+      if {[regexp {_rep_q([\\\[$]|$)} [$inst getName]]} {
         incr replicas
       }
     }

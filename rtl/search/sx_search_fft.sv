@@ -72,8 +72,8 @@ module sx_search_fft
   logic sides_q;
   tag_t [Depth-1:0] tag_q;
   tag_t launch;
-  logic [FftWordW-1:0] rd_q;
-  fft_point_t rd_point;
+  logic [FftWordW-1:0] bfly_word_q;
+  fft_point_t scan_point_q;
 
   // RAM ports
   logic rd_en;
@@ -161,24 +161,25 @@ module sx_search_fft
     endcase
   end
 
-  // RAM word register
+  // RAM word registers
+  // The butterfly and the scan each take the word into a register of their
+  // own, so neither multiplier sees the other's load. A first-stage b word is
+  // zero padding, so it enters the butterfly's register as zero.
   always_ff @(posedge clk_i) begin
-    rd_q <= rd_data;
+    bfly_word_q <= tag_q[1].valid && tag_q[1].first ? '0 : rd_data;
+    scan_point_q.re <= rd_data[FftDataW-1:0];
+    scan_point_q.im <= rd_data[HalfW+FftDataW-1:HalfW];
   end
-
-  assign rd_point.re = rd_q[FftDataW-1:0];
-  assign rd_point.im = rd_q[HalfW+FftDataW-1:HalfW];
 
   // Butterflies
   // Word a is in the word register with tag 1 and word b with tag 2, and the
-  // butterfly registers both first tags once more.
+  // butterfly registers the first tag of word a once more.
   sx_search_fft_bfly u_bfly (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .word_i   (rd_q),
+      .word_i   (bfly_word_q),
       .twiddle_i(tag_q[1].tw),
-      .first_a_i(tag_q[0].first),
-      .first_b_i(tag_q[1].first),
+      .first_i  (tag_q[0].first),
       .raise_i  (raise_q),
       .shift_i  (shift_q),
       .x_word_o (x_word),
@@ -214,7 +215,7 @@ module sx_search_fft
       .read_i     (rd_en && (state_q == FftScan || state_q == FftSides)),
       .read_addr_i(rd_addr),
       .read_plus_i(state_q == FftSides && side_q == 2'd1),
-      .point_i    (rd_point),
+      .point_i    (scan_point_q),
       .busy_o     (scan_busy),
       .best_bin_o (best_bin),
       .minus_o    (power_minus_o),

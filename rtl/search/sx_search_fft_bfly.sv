@@ -2,7 +2,8 @@
 // butterfly arrive one cycle apart from the RAM word register, b is multiplied
 // by the twiddle in two half products per multiply, and the rounded product is
 // added to and taken from a. Both results are halved, and y is held one cycle
-// longer so that the write port takes x and then y.
+// longer so that the write port takes x and then y. In the first stage word a
+// is scaled by the collection shift, and word b comes in as zero.
 
 `include "sx_assert.svh"
 
@@ -13,8 +14,7 @@ module sx_search_fft_bfly
     input  logic                rst_ni,
     input  logic [FftWordW-1:0] word_i,
     input  logic [         5:0] twiddle_i,
-    input  logic                first_a_i,
-    input  logic                first_b_i,
+    input  logic                first_i,
     input  logic [         3:0] raise_i,
     input  logic [         3:0] shift_i,
     output logic [FftWordW-1:0] x_word_o,
@@ -55,22 +55,18 @@ module sx_search_fft_bfly
     return {HalfW'(p.im), HalfW'(p.re)};
   endfunction
 
-  // First-stage tags
-  // The first stage scales word a and zeroes word b, the padding. Each of the
-  // real and imaginary parts reads its own copy of the two tags, kept apart
-  // from its twin so that synthesis does not merge them.
-  logic [NumParts-1:0] first_a_rep_q;
-  logic [NumParts-1:0] first_b_rep_q;
+  // First-stage tag
+  // The real and imaginary scaling of word a each read their own copy of the
+  // tag, kept apart from its twin so that synthesis does not merge them.
+  logic [NumParts-1:0] first_rep_q;
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_first_rep
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        first_a_rep_q[part] <= 1'b0;
-        first_b_rep_q[part] <= 1'b0;
+        first_rep_q[part] <= 1'b0;
       end else begin
-        first_a_rep_q[part] <= first_a_i;
-        first_b_rep_q[part] <= first_b_i;
+        first_rep_q[part] <= first_i;
       end
     end
   end
@@ -101,7 +97,6 @@ module sx_search_fft_bfly
 
   fft_point_t word;
   fft_point_t a_in;
-  fft_point_t b_in;
   twiddle_t w_re;
   twiddle_t w_im;
   logic signed [FftDataW+1:0] sum_re;
@@ -123,14 +118,12 @@ module sx_search_fft_bfly
 
   always_comb begin
     a_in = word;
-    if (first_a_rep_q[PartRe]) begin
+    if (first_rep_q[PartRe]) begin
       a_in.re = FftDataW'(($signed(word_i[SubW-1:0]) <<< raise_i) >>> shift_i);
     end
-    if (first_a_rep_q[PartIm]) begin
+    if (first_rep_q[PartIm]) begin
       a_in.im = FftDataW'(($signed(word_i[HalfW+SubW-1:HalfW]) <<< raise_i) >>> shift_i);
     end
-    b_in.re = first_b_rep_q[PartRe] ? '0 : word.re;
-    b_in.im = first_b_rep_q[PartIm] ? '0 : word.im;
     t_re_full = (ProdW + 1)'(rr_q) - (ProdW + 1)'(ii_q) + (ProdW + 1)'(1 << (TwFrac - 1));
     t_im_full = (ProdW + 1)'(ri_q) + (ProdW + 1)'(ir_q) + (ProdW + 1)'(1 << (TwFrac - 1));
     sum_re = (FftDataW + 2)'(a4_q.re) + (FftDataW + 2)'(tr_q);
@@ -145,10 +138,10 @@ module sx_search_fft_bfly
     w_im_q    <= w_im;
 
     a2_q      <= a1_q;
-    rr_part_q <= half_products(b_in.re, w_re_q);
-    ii_part_q <= half_products(b_in.im, w_im_q);
-    ri_part_q <= half_products(b_in.re, w_im_q);
-    ir_part_q <= half_products(b_in.im, w_re_q);
+    rr_part_q <= half_products(word.re, w_re_q);
+    ii_part_q <= half_products(word.im, w_im_q);
+    ri_part_q <= half_products(word.re, w_im_q);
+    ir_part_q <= half_products(word.im, w_re_q);
 
     a3_q      <= a2_q;
     rr_q      <= join_products(rr_part_q);
@@ -171,7 +164,6 @@ module sx_search_fft_bfly
   assign x_word_o = pack(x_q);
   assign y_word_o = pack(y_hold_q);
 
-  `SX_ASSERT(FirstAReplicasAgree, first_a_rep_q[PartRe] == first_a_rep_q[PartIm])
-  `SX_ASSERT(FirstBReplicasAgree, first_b_rep_q[PartRe] == first_b_rep_q[PartIm])
+  `SX_ASSERT(FirstReplicasAgree, first_rep_q[PartRe] == first_rep_q[PartIm])
 
 endmodule

@@ -249,7 +249,7 @@ module sx_search_handover
     total = 34'(result_i.doppler) + (fine_valid_i ? 34'(fine_hz_i) : '0);
     ratio = 32'(product >> 24);
     delta = 35'(product >> 32);
-    rate = 35'(job_i.code_rate) + (ratio_q < 0 ? -delta : delta);
+    rate = ratio_q < 0 ? 35'(job_i.code_rate) - delta : 35'(job_i.code_rate) + delta;
     freq = CarrFreqW'(product >> 16);
     phase = elapsed_q < 0 && remainder != '0 ? modulus - remainder : remainder;
     accepted = rsp_i.status == AdmitAccepted;

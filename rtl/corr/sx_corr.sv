@@ -390,11 +390,17 @@ module sx_corr
   end
 
   // Accumulators
-  logic init_slot;
+  corr_t [NumSlots-1:0][NumCorr-1:0] init_acc;
+  logic [NumSlots-1:0] init_sat;
   corr_t [NumCorr-1:0] old_acc;
   logic old_sat;
   corr_t [NumCorr-1:0] new_acc;
   logic new_sat;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_init
+    assign init_acc[slot] = slot_q[slot].nco.acc;
+    assign init_sat[slot] = slot_q[slot].nco.epoch_sat;
+  end
 
   sx_corr_acc u_acc (
       .clk_i           (clk_i),
@@ -410,9 +416,8 @@ module sx_corr
       .wipe_neg_q_i    (wipe_neg_q),
       .wipe_negate_i   (wipe_negate),
       .wipe_new_epoch_i(wipe_new_epoch),
-      .init_slot_o     (init_slot),
-      .init_acc_i      (slot_q[init_slot].nco.acc),
-      .init_sat_i      (slot_q[init_slot].nco.epoch_sat),
+      .init_acc_i      (init_acc),
+      .init_sat_i      (init_sat),
       .done_valid_o    (done_valid),
       .done_slot_o     (done_slot),
       .old_acc_o       (old_acc),

@@ -10,7 +10,8 @@ module sx_corr_acc
   import sx_pkg::*;
 #(
     localparam int unsigned TrigW = 4,
-    localparam int unsigned WipeW = DecSampleW + TrigW
+    localparam int unsigned WipeW = DecSampleW + TrigW,
+    localparam int unsigned NumSlots = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,10 +29,9 @@ module sx_corr_acc
     input logic [LanesPerWord-1:0][NumCorr-1:0] wipe_negate_i,
     input logic [LanesPerWord-1:0]              wipe_new_epoch_i,
 
-    // Epoch in progress at the start of the visit
-    output logic                init_slot_o,
-    input  corr_t [NumCorr-1:0] init_acc_i,
-    input  logic                init_sat_i,
+    // Epoch in progress at the start of the visit, for either slot
+    input corr_t [NumSlots-1:0][NumCorr-1:0] init_acc_i,
+    input logic  [NumSlots-1:0]              init_sat_i,
 
     // Accumulators after the last cycle of a visit
     output logic                done_valid_o,
@@ -187,8 +187,9 @@ module sx_corr_acc
 
   // Token replicas, one per accumulator
   // The token steers every accumulator, so each 24-bit accumulator gets its
-  // own copy of first and accumulate, loaded alongside the sum token. They
-  // are kept apart because synthesis would otherwise merge them into one flop.
+  // own copy of first and accumulate, and each old-epoch one its own copy of
+  // the slot, loaded alongside the sum token. They are kept apart because
+  // synthesis would otherwise merge them into one flop.
   localparam int unsigned NumSides = 2;
   localparam int unsigned SideOld = 0;
   localparam int unsigned SideNew = 1;
@@ -196,6 +197,7 @@ module sx_corr_acc
 
   logic [NumSides-1:0][NumCorr-1:0][NumParts-1:0] first_rep_q;
   logic [NumSides-1:0][NumCorr-1:0][NumParts-1:0] accumulate_rep_q;
+  logic [NumCorr-1:0][NumParts-1:0] slot_rep_q;
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_token_rep
     localparam int unsigned Side = slice / (NumCorr * NumParts);
@@ -214,8 +216,21 @@ module sx_corr_acc
     end
   end
 
+  for (genvar slice = 0; slice < NumCorr * NumParts; slice++) begin : gen_slot_rep
+    localparam int unsigned Corr = slice / NumParts;
+    localparam int unsigned Part = slice % NumParts;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_rep_q[Corr][Part] <= 1'b0;
+      end else begin
+        slot_rep_q[Corr][Part] <= quad_token_q.slot;
+      end
+    end
+  end
+
   // Accumulate with saturation
-  assign init_slot_o = sum_token_q.slot;
 
   acc_t [NumSides-1:0][NumCorr-1:0][NumParts-1:0] acc_q;
   acc_t [NumSides-1:0][NumCorr-1:0][NumParts-1:0] acc_d;
@@ -237,7 +252,8 @@ module sx_corr_acc
         sat_result_t old_sum;
         sat_result_t new_sum;
 
-        init_part = part == PartI ? init_acc_i[corr].i : init_acc_i[corr].q;
+        init_part = part == PartI ? init_acc_i[slot_rep_q[corr][part]][corr].i :
+            init_acc_i[slot_rep_q[corr][part]][corr].q;
         old_base = first_rep_q[SideOld][corr][part] ? init_part : acc_q[SideOld][corr][part];
         new_base = first_rep_q[SideNew][corr][part] ? '0 : acc_q[SideNew][corr][part];
         old_sum = saturating_add(old_base, old_sum_q[corr][part]);
@@ -250,7 +266,8 @@ module sx_corr_acc
       end
     end
 
-    old_sat_d = (sum_token_q.first ? init_sat_i : old_sat_q) | (|clamped[SideOld]);
+    old_sat_d = (sum_token_q.first ? init_sat_i[sum_token_q.slot] : old_sat_q) |
+        (|clamped[SideOld]);
     new_sat_d = (sum_token_q.first ? 1'b0 : new_sat_q) | (|clamped[SideNew]);
   end
 
@@ -324,6 +341,7 @@ module sx_corr_acc
   `SX_ASSERT(NoComputeGap, open_q |-> sum_token_q.valid)
   `SX_ASSERT(FirstReplicas, first_rep_q == {NumSlices{sum_token_q.first}})
   `SX_ASSERT(AccumulateReplicas, accumulate_rep_q == {NumSlices{accumulate}})
+  `SX_ASSERT(SlotReplicas, slot_rep_q == {(NumCorr * NumParts) {sum_token_q.slot}})
   `SX_ASSERT_KNOWN(DoneKnown, done_valid_o)
   `SX_ASSERT_KNOWN(AccKnown, done_valid_o && done_compute_q ? {old_acc_o, new_acc_o} : '0)
 `endif

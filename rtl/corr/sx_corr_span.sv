@@ -77,10 +77,10 @@ module sx_corr_span
   logic slew_negative;
   logic [SlewChipW-1:0] slew_magnitude;
 
-  // Span length replicas
-  // K fans out to eleven multipliers, so each one reads its own copy of the
-  // half of K it needs, loaded at the start. The copies are kept apart because
-  // synthesis would otherwise merge them.
+  // Operand replicas
+  // K fans out to eleven multipliers and C to four, so each multiplier reads
+  // its own copy of the half it needs, loaded at the start. The copies are
+  // kept apart because synthesis would otherwise merge them.
   localparam int unsigned BlocksLowW = 16;
   localparam int unsigned BlocksHighW = SpanBlocksW - BlocksLowW;
 
@@ -103,8 +103,14 @@ module sx_corr_span
     NumHighProducts
   } high_product_e;
 
+  localparam int unsigned RateLowW = 16;
+  localparam int unsigned RateHighW = CodeRateUsedW - RateLowW;
+  localparam int unsigned NumCodeProducts = 2;
+
   logic [NumLowProducts-1:0][BlocksLowW-1:0] blocks_low_rep_q;
   logic [NumHighProducts-1:0][BlocksHighW-1:0] blocks_high_rep_q;
+  logic [NumCodeProducts-1:0][RateLowW-1:0] rate_low_rep_q;
+  logic [NumCodeProducts-1:0][RateHighW-1:0] rate_high_rep_q;
 
   // Partial products
   logic [31:0] kc_ll_q;
@@ -244,13 +250,24 @@ module sx_corr_span
     end
   end
 
+  // One copy of each half of C for the low half of K, one for the high half
+  for (genvar product = 0; product < NumCodeProducts; product++) begin : gen_rate_rep
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (small_load) begin
+        rate_low_rep_q[product]  <= code_rate_i[RateLowW-1:0];
+        rate_high_rep_q[product] <= code_rate_i[CodeRateUsedW-1:RateLowW];
+      end
+    end
+  end
+
   // Multiply stage
   always_ff @(posedge clk_i) begin
     if (state_q == SpanMultiply) begin
-      kc_ll_q <= blocks_low_rep_q[LowKcLl] * code_rate_i[15:0];
-      kc_lh_q <= blocks_low_rep_q[LowKcLh] * code_rate_i[26:16];
-      kc_hl_q <= blocks_high_rep_q[HighKcHl] * code_rate_i[15:0];
-      kc_hh_q <= blocks_high_rep_q[HighKcHh] * code_rate_i[26:16];
+      kc_ll_q <= blocks_low_rep_q[LowKcLl] * rate_low_rep_q[0];
+      kc_lh_q <= blocks_low_rep_q[LowKcLh] * rate_high_rep_q[0];
+      kc_hl_q <= blocks_high_rep_q[HighKcHl] * rate_low_rep_q[1];
+      kc_hh_q <= blocks_high_rep_q[HighKcHh] * rate_high_rep_q[1];
       ks_ll_q <= PhaseProductW'(blocks_low_rep_q[LowKsLl] * carr_step[15:0]);
       // The cross terms of K S only reach bits 25:16, so ten bits of each do
       ks_lh_q <= 10'(blocks_low_rep_q[LowKsLh][9:0] * carr_step[25:16]);

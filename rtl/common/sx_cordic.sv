@@ -70,10 +70,11 @@ module sx_cordic #(
   };
 
   // Direction replicas
-  // The sign of Y steers the X, Y and Z adders of the next iteration. Each
-  // slice of those adders reads its own copy of the sign, loaded from the
-  // adder that produces Y, so no one flop drives a whole datapath. The copies
-  // are kept apart because synthesis would otherwise merge them.
+  // Each iteration forms both X +- Y >>> i, both Y -+ X >>> i and both Z +- A_i,
+  // and the sign of Y picks one of each slice by slice. Every slice reads its
+  // own copy of the sign, loaded beside Y, so no one flop drives a whole
+  // datapath. The copies are kept apart because synthesis would otherwise
+  // merge them.
   localparam int unsigned SliceW = 8;
   localparam int unsigned CordSlices = (CordW + SliceW - 1) / SliceW;
   localparam int unsigned AngleSlices = (AngleW + SliceW - 1) / SliceW;
@@ -82,17 +83,16 @@ module sx_cordic #(
   localparam int unsigned ZFirst = 2 * CordSlices;
   localparam int unsigned NumReps = 2 * CordSlices + AngleSlices;
 
-  typedef logic [NumReps-1:0] dir_t;
 
   logic [Stages-1:0] valid_q;
   cord_t x_q[Stages];
   cord_t y_q[Stages];
   angle_t z_q[Stages];
-  dir_t dir_rep_q[Iterations];
+  logic [Iterations-1:0][NumReps-1:0] dir_rep_q;
   logic [TagW-1:0] tag_q[Stages];
 
-  // One direction bit per bit of an adder operand
-  function automatic cord_t cord_mask(dir_t dir, int unsigned first);
+  // One direction bit per bit of a word
+  function automatic cord_t cord_mask(logic [NumReps-1:0] dir, int unsigned first);
     cord_t mask;
     for (int unsigned b = 0; b < CordW; b++) begin
       mask[b] = dir[first+b/SliceW];
@@ -100,7 +100,7 @@ module sx_cordic #(
     return mask;
   endfunction
 
-  function automatic angle_t angle_mask(dir_t dir);
+  function automatic angle_t angle_mask(logic [NumReps-1:0] dir);
     angle_t mask;
     for (int unsigned b = 0; b < AngleW; b++) begin
       mask[b] = dir[ZFirst+b/SliceW];
@@ -133,23 +133,35 @@ module sx_cordic #(
 
   // Micro-rotations
   // A negative Y turns the vector the other way: X -= Y >>> i, Y += X >>> i
-  // and Z -= A_i, each written as an add of the inverted operand plus one.
+  // and Z -= A_i.
   cord_t y_next[Iterations];
 
   for (genvar i = 0; i < Iterations; i++) begin : gen_iteration
     cord_t  x_mask;
     cord_t  y_mask;
     angle_t z_mask;
+    cord_t  x_plus;
+    cord_t  x_minus;
+    cord_t  y_plus;
+    cord_t  y_minus;
+    angle_t z_plus;
+    angle_t z_minus;
 
     assign x_mask = cord_mask(dir_rep_q[i], XFirst);
-    assign y_mask = ~cord_mask(dir_rep_q[i], YFirst);
+    assign y_mask = cord_mask(dir_rep_q[i], YFirst);
     assign z_mask = angle_mask(dir_rep_q[i]);
-    assign y_next[i] = y_q[i] + ((x_q[i] >>> i) ^ y_mask) + cord_t'(!dir_rep_q[i][YFirst]);
+    assign x_plus = x_q[i] + (y_q[i] >>> i);
+    assign x_minus = x_q[i] - (y_q[i] >>> i);
+    assign y_plus = y_q[i] + (x_q[i] >>> i);
+    assign y_minus = y_q[i] - (x_q[i] >>> i);
+    assign z_plus = z_q[i] + AtanTable[i];
+    assign z_minus = z_q[i] - AtanTable[i];
+    assign y_next[i] = (y_plus & y_mask) | (y_minus & ~y_mask);
 
     always_ff @(posedge clk_i) begin
-      x_q[i+1]   <= x_q[i] + ((y_q[i] >>> i) ^ x_mask) + cord_t'(dir_rep_q[i][XFirst]);
+      x_q[i+1]   <= (x_minus & x_mask) | (x_plus & ~x_mask);
       y_q[i+1]   <= y_next[i];
-      z_q[i+1]   <= z_q[i] + (AtanTable[i] ^ z_mask) + angle_t'(dir_rep_q[i][ZFirst]);
+      z_q[i+1]   <= (z_minus & z_mask) | (z_plus & ~z_mask);
       tag_q[i+1] <= tag_q[i];
     end
   end

@@ -72,7 +72,6 @@ module sx_search_fft
   logic sides_q;
   tag_t [Depth-1:0] tag_q;
   tag_t launch;
-  logic [FftWordW-1:0] bfly_word_q;
   fft_point_t scan_point_q;
 
   // RAM ports
@@ -162,22 +161,21 @@ module sx_search_fft
   end
 
   // RAM word registers
-  // The butterfly and the scan each take the word into a register of their
-  // own, so neither multiplier sees the other's load. A first-stage b word is
-  // zero padding, so it enters the butterfly's register as zero.
+  // The butterfly and the scan each take the word into registers of their
+  // own, so neither multiplier sees the other's load.
   always_ff @(posedge clk_i) begin
-    bfly_word_q <= tag_q[1].valid && tag_q[1].first ? '0 : rd_data;
     scan_point_q.re <= rd_data[FftDataW-1:0];
     scan_point_q.im <= rd_data[HalfW+FftDataW-1:HalfW];
   end
 
   // Butterflies
-  // Word a is in the word register with tag 1 and word b with tag 2, and the
-  // butterfly registers the first tag of word a once more.
+  // Word a is in the butterfly's word registers with tag 1 and word b with
+  // tag 2, and the butterfly registers the first tag of word a once more.
   sx_search_fft_bfly u_bfly (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .word_i   (bfly_word_q),
+      .word_i   (rd_data),
+      .pad_i    (tag_q[1].valid && tag_q[1].first),
       .twiddle_i(tag_q[1].tw),
       .first_i  (tag_q[0].first),
       .raise_i  (raise_q),

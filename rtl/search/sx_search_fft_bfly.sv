@@ -1,5 +1,5 @@
 // Butterfly datapath of the fine-frequency FFT. Word a and then word b of a
-// butterfly arrive one cycle apart from the RAM word register, b is multiplied
+// butterfly arrive one cycle apart from the RAM, b is multiplied
 // by the twiddle in two half products per multiply, and the rounded product is
 // added to and taken from a. Both results are halved, and y is held one cycle
 // longer so that the write port takes x and then y. In the first stage word a
@@ -13,6 +13,7 @@ module sx_search_fft_bfly
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic [FftWordW-1:0] word_i,
+    input  logic                pad_i,
     input  logic [         5:0] twiddle_i,
     input  logic                first_i,
     input  logic [         3:0] raise_i,
@@ -54,6 +55,32 @@ module sx_search_fft_bfly
   function automatic logic [FftWordW-1:0] pack(fft_point_t p);
     return {HalfW'(p.im), HalfW'(p.re)};
   endfunction
+
+  // Word registers
+  // Word a has a register of its own, and each of the four multiplies reads
+  // its own copy of word b, kept apart so that synthesis does not merge them.
+  // A first-stage b word is zero padding, so it enters the copies as zero.
+  localparam int unsigned NumProducts = 4;
+  localparam int unsigned ProductRr = 0;
+  localparam int unsigned ProductIi = 1;
+  localparam int unsigned ProductRi = 2;
+  localparam int unsigned ProductIr = 3;
+
+  logic [FftWordW-1:0] a_word_q;
+  logic [NumProducts-1:0][FftDataW-1:0] b_rep_q;
+
+  always_ff @(posedge clk_i) begin
+    a_word_q <= word_i;
+  end
+
+  for (genvar product = 0; product < NumProducts; product++) begin : gen_b_rep
+    localparam int unsigned Low = product == ProductRr || product == ProductRi ? 0 : HalfW;
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      b_rep_q[product] <= pad_i ? '0 : word_i[Low+:FftDataW];
+    end
+  end
 
   // First-stage tag
   // The real and imaginary scaling of word a each read their own copy of the
@@ -113,16 +140,16 @@ module sx_search_fft_bfly
   );
 
   // Butterfly arithmetic
-  assign word.re = word_i[FftDataW-1:0];
-  assign word.im = word_i[HalfW+FftDataW-1:HalfW];
+  assign word.re = a_word_q[FftDataW-1:0];
+  assign word.im = a_word_q[HalfW+FftDataW-1:HalfW];
 
   always_comb begin
     a_in = word;
     if (first_rep_q[PartRe]) begin
-      a_in.re = FftDataW'(($signed(word_i[SubW-1:0]) <<< raise_i) >>> shift_i);
+      a_in.re = FftDataW'(($signed(a_word_q[SubW-1:0]) <<< raise_i) >>> shift_i);
     end
     if (first_rep_q[PartIm]) begin
-      a_in.im = FftDataW'(($signed(word_i[HalfW+SubW-1:HalfW]) <<< raise_i) >>> shift_i);
+      a_in.im = FftDataW'(($signed(a_word_q[HalfW+SubW-1:HalfW]) <<< raise_i) >>> shift_i);
     end
     t_re_full = (ProdW + 1)'(rr_q) - (ProdW + 1)'(ii_q) + (ProdW + 1)'(1 << (TwFrac - 1));
     t_im_full = (ProdW + 1)'(ri_q) + (ProdW + 1)'(ir_q) + (ProdW + 1)'(1 << (TwFrac - 1));
@@ -138,10 +165,10 @@ module sx_search_fft_bfly
     w_im_q    <= w_im;
 
     a2_q      <= a1_q;
-    rr_part_q <= half_products(word.re, w_re_q);
-    ii_part_q <= half_products(word.im, w_im_q);
-    ri_part_q <= half_products(word.re, w_im_q);
-    ir_part_q <= half_products(word.im, w_re_q);
+    rr_part_q <= half_products(b_rep_q[ProductRr], w_re_q);
+    ii_part_q <= half_products(b_rep_q[ProductIi], w_im_q);
+    ri_part_q <= half_products(b_rep_q[ProductRi], w_im_q);
+    ir_part_q <= half_products(b_rep_q[ProductIr], w_re_q);
 
     a3_q      <= a2_q;
     rr_q      <= join_products(rr_part_q);
@@ -165,5 +192,7 @@ module sx_search_fft_bfly
   assign y_word_o = pack(y_hold_q);
 
   `SX_ASSERT(FirstReplicasAgree, first_rep_q[PartRe] == first_rep_q[PartIm])
+  `SX_ASSERT(BReplicasAgree,
+             b_rep_q[ProductRr] == b_rep_q[ProductRi] && b_rep_q[ProductIi] == b_rep_q[ProductIr])
 
 endmodule

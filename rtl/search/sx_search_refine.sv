@@ -106,6 +106,7 @@ module sx_search_refine
   logic [DivQuotW-1:0] quotient;
   logic [5:0] half_bins;
   logic signed [6:0] bin_from_middle_q;
+  logic [15:0] spacing_q;
   logic [31:0] side_early;
   logic [31:0] side_late;
   logic [15:0] axis_step;
@@ -116,9 +117,10 @@ module sx_search_refine
 
   assign half_bins = job_i.bins_m1 >> 1;
   // The peak bin and the job hold still long before RefWindow, so the
-  // difference is registered ahead of its multiply.
+  // difference and the bin spacing are registered ahead of their multiply.
   always_ff @(posedge clk_i) begin
     bin_from_middle_q <= signed'({1'b0, peak_bin_i}) - signed'({1'b0, half_bins});
+    spacing_q <= job_i.spacing_hz;
   end
   assign side_early = doppler_axis_q ? bin_lower_i : code_early_i;
   assign side_late  = doppler_axis_q ? bin_upper_i : code_late_i;
@@ -263,7 +265,7 @@ module sx_search_refine
           RefWindow: begin
             code_offset_q <= 19'(peak_phase_i) * 19'(job_i.step);
             code_span_q <= 19'(job_i.phases_m1) * 19'(job_i.step);
-            bin_offset_q <= 24'(bin_from_middle_q * signed'({1'b0, job_i.spacing_hz}));
+            bin_offset_q <= 24'(bin_from_middle_q * signed'({1'b0, spacing_q}));
             bin_low_offset_q <= -(24'(half_bins) * 24'(job_i.spacing_hz));
             bin_high_offset_q <= 24'(job_i.bins_m1 - half_bins) * 24'(job_i.spacing_hz);
             state_q <= RefBounds;

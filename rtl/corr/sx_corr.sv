@@ -389,7 +389,27 @@ module sx_corr
     end
   end
 
+  // Record of a visit in its slot, as the writeback takes it
+  typedef struct packed {
+    prep_t                 visit;
+    logic [CarrPhaseW-1:0] end_phase;
+    logic [CarrFreqW-1:0]  end_freq;
+    logic [RunFracW-1:0]   end_frac;
+    logic [CarrPhaseW-1:0] tick_phase;
+    logic [RunFracW-1:0]   tick_frac;
+    logic [CodeFracW-1:0]  tick_code_delta;
+    logic [CarrPhaseW-1:0] tick_phase_delta;
+  } slot_record_t;
+
   // Accumulators
+  // The slot of a finished visit selects its whole record for the
+  // writeback, so every 64-bit slice of the selection reads its own copy of
+  // the slot from the accumulators.
+  localparam int unsigned SlotRecordW = $bits(slot_record_t);
+  localparam int unsigned SlotSliceW = 64;
+  localparam int unsigned NumSlotSlices = (SlotRecordW + SlotSliceW - 1) / SlotSliceW;
+
+  logic [NumSlotSlices-1:0] done_slot_rep;
   corr_t [NumSlots-1:0][NumCorr-1:0] init_acc;
   logic [NumSlots-1:0] init_sat;
   corr_t [NumCorr-1:0] old_acc;
@@ -402,7 +422,9 @@ module sx_corr
     assign init_sat[slot] = slot_q[slot].nco.epoch_sat;
   end
 
-  sx_corr_acc u_acc (
+  sx_corr_acc #(
+      .NumSlotReps(NumSlotSlices)
+  ) u_acc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .wipe_valid_i    (wipe_valid),
@@ -420,25 +442,51 @@ module sx_corr
       .init_sat_i      (init_sat),
       .done_valid_o    (done_valid),
       .done_slot_o     (done_slot),
+      .done_slot_rep_o (done_slot_rep),
       .old_acc_o       (old_acc),
       .old_sat_o       (old_sat),
       .new_acc_o       (new_acc),
       .new_sat_o       (new_sat)
   );
 
+  // Record of the finished visit, selected slice by slice
+
+  slot_record_t [NumSlots-1:0] slot_record;
+  slot_record_t done_record;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_record
+    assign slot_record[slot] = '{
+            visit: slot_q[slot],
+            end_phase: end_phase_q[slot],
+            end_freq: end_freq_q[slot],
+            end_frac: end_frac_q[slot],
+            tick_phase: tick_phase_q[slot],
+            tick_frac: tick_frac_q[slot],
+            tick_code_delta: tick_code_delta_q[slot],
+            tick_phase_delta: tick_phase_delta_q[slot]
+        };
+  end
+
+  for (genvar slice = 0; slice < NumSlotSlices; slice++) begin : gen_record_select
+    localparam int unsigned Low = slice * SlotSliceW;
+    localparam int unsigned Width = SlotRecordW - Low < SlotSliceW ? SlotRecordW - Low : SlotSliceW;
+
+    assign done_record[Low+:Width] = slot_record[done_slot_rep[slice]][Low+:Width];
+  end
+
   // Writeback
   sx_corr_wb u_wb (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .done_valid_i      (done_valid),
-      .visit_i           (slot_q[done_slot]),
-      .end_phase_i       (end_phase_q[done_slot]),
-      .end_freq_i        (end_freq_q[done_slot]),
-      .end_frac_i        (end_frac_q[done_slot]),
-      .tick_phase_i      (tick_phase_q[done_slot]),
-      .tick_frac_i       (tick_frac_q[done_slot]),
-      .tick_code_delta_i (tick_code_delta_q[done_slot]),
-      .tick_phase_delta_i(tick_phase_delta_q[done_slot]),
+      .visit_i           (done_record.visit),
+      .end_phase_i       (done_record.end_phase),
+      .end_freq_i        (done_record.end_freq),
+      .end_frac_i        (done_record.end_frac),
+      .tick_phase_i      (done_record.tick_phase),
+      .tick_frac_i       (done_record.tick_frac),
+      .tick_code_delta_i (done_record.tick_code_delta),
+      .tick_phase_delta_i(done_record.tick_phase_delta),
       .old_acc_i         (old_acc),
       .old_sat_i         (old_sat),
       .new_acc_i         (new_acc),

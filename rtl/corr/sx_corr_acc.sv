@@ -9,6 +9,7 @@
 module sx_corr_acc
   import sx_pkg::*;
 #(
+    parameter int unsigned NumSlotReps = 1,
     localparam int unsigned TrigW = 4,
     localparam int unsigned WipeW = DecSampleW + TrigW,
     localparam int unsigned NumSlots = 2
@@ -34,12 +35,13 @@ module sx_corr_acc
     input logic  [NumSlots-1:0]              init_sat_i,
 
     // Accumulators after the last cycle of a visit
-    output logic                done_valid_o,
-    output logic                done_slot_o,
-    output corr_t [NumCorr-1:0] old_acc_o,
-    output logic                old_sat_o,
-    output corr_t [NumCorr-1:0] new_acc_o,
-    output logic                new_sat_o
+    output logic                    done_valid_o,
+    output logic                    done_slot_o,
+    output logic  [NumSlotReps-1:0] done_slot_rep_o,
+    output corr_t [    NumCorr-1:0] old_acc_o,
+    output logic                    old_sat_o,
+    output corr_t [    NumCorr-1:0] new_acc_o,
+    output logic                    new_sat_o
 );
 
   localparam int unsigned PairW = WipeW + 1;
@@ -307,6 +309,21 @@ module sx_corr_acc
     end
   end
 
+  // Copies of the done slot for the slices of the writeback's selection
+  logic [NumSlotReps-1:0] done_slot_rep_q;
+
+  for (genvar slice = 0; slice < NumSlotReps; slice++) begin : gen_done_slot_rep
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        done_slot_rep_q[slice] <= 1'b0;
+      end else begin
+        done_slot_rep_q[slice] <= sum_token_q.slot;
+      end
+    end
+  end
+
+  assign done_slot_rep_o = done_slot_rep_q;
   assign done_valid_o = done_valid_q;
   assign done_slot_o  = done_slot_q;
   assign old_sat_o    = old_sat_q;
@@ -342,6 +359,7 @@ module sx_corr_acc
   `SX_ASSERT(FirstReplicas, first_rep_q == {NumSlices{sum_token_q.first}})
   `SX_ASSERT(AccumulateReplicas, accumulate_rep_q == {NumSlices{accumulate}})
   `SX_ASSERT(SlotReplicas, slot_rep_q == {(NumCorr * NumParts) {sum_token_q.slot}})
+  `SX_ASSERT(DoneSlotReplicas, done_slot_rep_q == {NumSlotReps{done_slot_q}})
   `SX_ASSERT_KNOWN(DoneKnown, done_valid_o)
   `SX_ASSERT_KNOWN(AccKnown, done_valid_o && done_compute_q ? {old_acc_o, new_acc_o} : '0)
 `endif

@@ -78,9 +78,9 @@ module sx_corr_span
   logic [SlewChipW-1:0] slew_magnitude;
 
   // Operand replicas
-  // K fans out to eleven multipliers and C to four, so each multiplier reads
-  // its own copy of the half it needs, loaded at the start. The copies are
-  // kept apart because synthesis would otherwise merge them.
+  // K fans out to eleven multipliers, C to four and S to three, so each
+  // multiplier reads its own copy of the part it needs, loaded at the start.
+  // The copies are kept apart because synthesis would otherwise merge them.
   localparam int unsigned BlocksLowW = 16;
   localparam int unsigned BlocksHighW = SpanBlocksW - BlocksLowW;
 
@@ -111,6 +111,9 @@ module sx_corr_span
   logic [NumHighProducts-1:0][BlocksHighW-1:0] blocks_high_rep_q;
   logic [NumCodeProducts-1:0][RateLowW-1:0] rate_low_rep_q;
   logic [NumCodeProducts-1:0][RateHighW-1:0] rate_high_rep_q;
+  logic [15:0] step_ll_rep_q;
+  logic [9:0] step_lh_rep_q;
+  logic [9:0] step_hl_rep_q;
 
   // Partial products
   logic [31:0] kc_ll_q;
@@ -261,6 +264,28 @@ module sx_corr_span
     end
   end
 
+  // One copy of S for each phase multiply
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (small_load) begin
+      step_ll_rep_q <= carr_step[15:0];
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (small_load) begin
+      step_lh_rep_q <= carr_step[25:16];
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (small_load) begin
+      step_hl_rep_q <= carr_step[9:0];
+    end
+  end
+
   // Multiply stage
   always_ff @(posedge clk_i) begin
     if (state_q == SpanMultiply) begin
@@ -268,10 +293,10 @@ module sx_corr_span
       kc_lh_q <= blocks_low_rep_q[LowKcLh] * rate_high_rep_q[0];
       kc_hl_q <= blocks_high_rep_q[HighKcHl] * rate_low_rep_q[1];
       kc_hh_q <= blocks_high_rep_q[HighKcHh] * rate_high_rep_q[1];
-      ks_ll_q <= PhaseProductW'(blocks_low_rep_q[LowKsLl] * carr_step[15:0]);
+      ks_ll_q <= PhaseProductW'(blocks_low_rep_q[LowKsLl] * step_ll_rep_q);
       // The cross terms of K S only reach bits 25:16, so ten bits of each do
-      ks_lh_q <= 10'(blocks_low_rep_q[LowKsLh][9:0] * carr_step[25:16]);
-      ks_hl_q <= 10'(blocks_high_rep_q[HighKsHl] * carr_step[9:0]);
+      ks_lh_q <= 10'(blocks_low_rep_q[LowKsLh][9:0] * step_lh_rep_q);
+      ks_hl_q <= 10'(blocks_high_rep_q[HighKsHl] * step_hl_rep_q);
       kr_ll_q <= blocks_low_rep_q[LowKrLl] * carr_rate_i[15:0];
       kr_lh_q <= $signed({1'b0, blocks_low_rep_q[LowKrLh]}) * $signed(carr_rate_i[31:16]);
       kr_hl_q <= blocks_high_rep_q[HighKrHl] * carr_rate_i[15:0];

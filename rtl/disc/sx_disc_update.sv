@@ -64,6 +64,7 @@ module sx_disc_update
   logic [NumChannels-1:0] prev_ok_q;
   logic prev_rd_en;
   logic [$bits(prev_t)-1:0] prev_rd_data;
+  prev_t prev_next;
   logic prev_wr_en;
   prev_t prev_wr_data;
 
@@ -99,10 +100,12 @@ module sx_disc_update
   assign freq_usable = !first && prev_q.valid && !entry_q.invalid &&
       epoch_step == EpochLoW'(interval);
 
+  assign prev_next = prev_ok_q[chan_q] ? prev_t'(prev_rd_data) : '0;
+
   always_ff @(posedge clk_i) begin
     if (state_q == StCapture) begin
       entry_q     <= rd_data_i;
-      prev_q      <= prev_ok_q[chan_q] ? prev_t'(prev_rd_data) : '0;
+      prev_q      <= prev_next;
       prev_seen_q <= prev_ok_q[chan_q];
     end
     if (state_q == StRead && rd_ready_i) begin
@@ -149,11 +152,30 @@ module sx_disc_update
   end
 
   // Cross and dot products, each from two half products
+  // Factor replicas
+  // Every factor bit feeds the partial products of two multiplies, so the dot
+  // products read their own copies of the factors, loaded beside prev_q and
+  // the mantissas, and the cross products the originals. The copies are kept
+  // apart because synthesis would otherwise merge them.
+  logic [MantW-1:0] prev_i_rep_q;
+  logic [MantW-1:0] prev_q_rep_q;
+  logic [MantW-1:0] mant_i_rep_q;
+  logic [MantW-1:0] mant_q_rep_q;
   logic signed [MantW-1:0] factor_prev[4];
   logic signed [MantW-1:0] factor_mant[4];
 
-  assign factor_prev = '{prev_q.i, prev_q.q, prev_q.i, prev_q.q};
-  assign factor_mant = '{mant_q_q, mant_i_q, mant_i_q, mant_q_q};
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCapture) begin
+      prev_i_rep_q <= prev_next.i;
+      prev_q_rep_q <= prev_next.q;
+    end
+    mant_i_rep_q <= MantW'(prompt_i >>> shift_q);
+    mant_q_rep_q <= MantW'(prompt_q >>> shift_q);
+  end
+
+  assign factor_prev = '{prev_q.i, prev_q.q, $signed(prev_i_rep_q), $signed(prev_q_rep_q)};
+  assign factor_mant = '{mant_q_q, mant_i_q, $signed(mant_i_rep_q), $signed(mant_q_rep_q)};
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 4; k++) begin
@@ -377,6 +399,9 @@ module sx_disc_update
   `SX_ASSERT(OutHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   `SX_ASSERT(TapEnvelopeFits, tap_out |-> cordic_mag < (CordMagW'(1) << UW))
   `SX_ASSERT(CordicOnlyWhileRunning, cordic_valid |-> state_q == StRun)
+  `SX_ASSERT(
+      FactorReplicas,
+      state_q == StRun |-> prev_i_rep_q == prev_q.i && prev_q_rep_q == prev_q.q && mant_i_rep_q == mant_i_q && mant_q_rep_q == mant_q_q)
   `SX_ASSERT(FeedBeforeOutput, state_q == StRun && run_q < RunW'(FeedSlots) |-> !last_out_q)
 
 endmodule

@@ -147,7 +147,7 @@ list.
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst setup slack before placement at the slow corner, each unit synthesized alone | -136 ps (sx_corr), every unit in the table below | +175 ps | `make synth-units` |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | +47.7 ps (sx_disc), every unit in the table below | +175 ps | `make synth-units` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and the timing cuts and not rerun since | 98.5% | 90% | `make coverage` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
@@ -164,30 +164,31 @@ jobs of a client.
 `make synth-units` synthesizes each unit alone through the ORFS flow with the
 RAM wrappers mapped to fakeram and fakeregfile macros, and times it at the
 slow corner before placement. Ports are budgeted at 30% of the period on each
-side, and the reset trees are built by gain-based buffering. The figures are
-from the final RTL, except that the ingest and scheduler runs predate the
-reset of the ingest's decimation sum and a change of the tick watch flag.
+side, and the reset trees are built by gain-based buffering. Registers that
+fan out across a datapath (a sum token, a stage tag, a CORDIC direction) are
+copied per slice, named `*_rep_q` and kept through synthesis by `(* keep *)`
+on their `always_ff`, and the report counts them. Each figure was measured
+on a commit whose RTL of that unit is the same as in this release, except
+that the search queue's stage pricing, the record intake's dump queues, the
+lost-interval report and the hand-over's RATE step were merged after the
+runs of `sx_search`, `sx_port`, `sx_disc`, `sx_loop` and `sx_sched`.
 
-| unit | cells | flops | macros | worst setup slack |
-|---|---|---|---|---|
-| sx_ingest | 9,391 | 1,830 | 6 fakeregfile_128x64 | +634 ps |
-| sx_sched | 40,379 | 5,928 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | +286 ps |
-| sx_corr | 123,174 | 15,778 | 16 fakeram7_2048x39 | -136 ps |
-| sx_disc | 78,262 | 11,165 | 27 fakeregfile_128x64 | +75 ps |
-| sx_loop | 43,531 | 6,248 | 6 fakeregfile_128x64 | +229 ps |
-| sx_search | 125,766 | 18,035 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | -53 ps |
-| sx_port | 43,781 | 7,864 | 2 fakeregfile_128x64 | +445 ps |
-
-The worst paths of `sx_corr` and `sx_search` start at high-fanout flops (the
-accumulator's sum token, the FFT's tag), where the pre-placement repair built
-long chains of gain buffers rather than trees.
-Timed without that buffering, as the flow did before, the two units had
-+279 ps and +197 ps, and `sx_disc` +177 ps.
+| unit | cells | flops | macros | replica flops | worst setup slack |
+|---|---|---|---|---|---|
+| sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps |
+| sx_sched | 39,675 | 5,928 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +185.5 ps |
+| sx_corr | 123,281 | 16,190 | 16 fakeram7_2048x39 | 320 | +76.0 ps |
+| sx_disc | 81,056 | 11,383 | 27 fakeregfile_128x64 | 298 | +47.7 ps |
+| sx_loop | 43,531 | 6,248 | 6 fakeregfile_128x64 | 0 | +228.9 ps |
+| sx_search | 125,189 | 18,251 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +92.0 ps |
+| sx_port | 43,781 | 7,864 | 2 fakeregfile_128x64 | 0 | +444.6 ps |
 
 `make pnr PNR_UNIT=sx_ingest` laid out the sample ingest (9,643 cells and its
 ring macros) through the whole ASAP7 flow: every net routed, no router DRC
 violation, and no setup or hold violation at the slow and fast corners (worst
-setup slack +423 ps). No other unit has been laid out.
+setup slack +423 ps), on an earlier release of the RTL. `make pnr
+PNR_UNIT=sx_sched` was run once and stopped in clock tree synthesis (see
+the known issues). No other unit has been laid out.
 
 ## Known issues
 
@@ -240,4 +241,24 @@ setup slack +423 ps). No other unit has been laid out.
 - The hand-over tests, `sys_search_detect` and the code-error runs take 4 to
   8 minutes of one core each, because every search job at the top level
   captures an 8 ms snapshot.
-TIMING_ISSUES
+- Three units miss the 175 ps margin before placement: `sx_disc` at
+  +47.7 ps (the discriminator's gain multiply), `sx_corr` at +76.0 ps (a
+  16 x 16 span multiply in one stage) and `sx_search` at +92.0 ps (the
+  hand-over frequency, and the round robin's deficit spend at +157 ps in one
+  run). Their earlier worst paths (the sum token, the FFT's tag, the CORDIC
+  direction) were cut with kept replicas, and each unit had two attempts.
+  The same logic moves by about 100 ps between synthesis runs. The CORDIC
+  iteration forms both rotations and picks each slice by its own copy of the
+  sign, rather than taking two stages.
+- The whole block has not been synthesized on the final RTL (`make synth`),
+  so the paths between units are timed only against the 30% port budgets of
+  the unit runs. Only the sample ingest's synthesized netlist has been
+  simulated (`make gls`).
+- Only the sample ingest has been laid out. `make pnr PNR_UNIT=sx_sched`
+  (40,000 cells at the start of this release) stopped in clock tree
+  synthesis: at the fast corner 5,899 endpoints fed from the unit's inputs
+  and the register-file write data missed hold by up to 411 ps, and hold
+  repair reached its buffer limit. The unit's input delays are referred to
+  an ideal clock while its own flops see the propagated tree's insertion
+  delay, so the constraints need the launch-side latency of the neighbouring
+  units before the next attempt.

@@ -437,15 +437,15 @@ test list:
 ==================================================  ===================  ===================
 measure                                             result               target
 ==================================================  ===================  ===================
-client 1 share, ``search_unit`` flood runs          0.496, 0.254, 0.494  0.5, 0.25, 0.5 +- 5%
-client 1 share, ``search_share_w1``                 0.502, 0.499         0.5 +- 5%
-client 1 share, ``search_share_w3``                 0.250, 0.249         0.25 +- 5%
-client 1 share, ``search_share_w3_wait``            0.250, 0.250         0.25 +- 5%
-idle client's start delay, ``search_unit``          92,670,621 cycles    133,547,205 cycles
-client 1 start delay, ``search_share_w1``           49,785,908 cycles    133,543,205 cycles
-client 1 start delay, ``search_share_w3``           104,221,362 cycles   133,543,205 cycles
-client 1 start delay, ``search_share_w3_wait``      221,963,759 cycles   133,543,205 cycles
-fine-frequency error, ``search_unit``               0.016 Hz             0.1 Hz
+client 1 share, ``search_unit`` flood runs          0.502, 0.258, 0.498  0.5, 0.25, 0.5 +- 5%
+client 1 share, ``search_share_w1``                 0.497, 0.499         0.5 +- 5%
+client 1 share, ``search_share_w3``                 0.249, 0.250         0.25 +- 5%
+client 1 share, ``search_share_w3_wait``            0.250, 0.251         0.25 +- 5%
+idle client's start delay, ``search_unit``          81,164,933 cycles    133,547,205 cycles
+client 1 start delay, ``search_share_w1``           49,990,631 cycles    133,543,205 cycles
+client 1 start delay, ``search_share_w3``           117,450,774 cycles   133,543,205 cycles
+client 1 start delay, ``search_share_w3_wait``      227,516,766 cycles   133,543,205 cycles
+fine-frequency error, ``search_unit``               0.014 Hz             0.1 Hz
 longest fine stage, ``search_unit``                 1,157 cycles         1,200 cycles
 ==================================================  ===================  ===================
 
@@ -458,7 +458,7 @@ end.
 
 At 3:1 with medium jobs, client 1 spends its quantum in the first part of
 each round, alternating with client 0, and then waits while client 0 spends
-the rest of its three quanta alone. Its jobs then start up to 222 M cycles after
+the rest of its three quanta alone. Its jobs then start up to 228 M cycles after
 being queued, more than one maximal job. The rules bound to one maximal job
 only the start of a job queued by a client with nothing else queued or
 running, so ``search_share_w3_wait`` is a known issue.

@@ -109,9 +109,10 @@ builds. `make elab` elaborates the synthesis build in Yosys and fails on any
 latch, combinational loop, undriven or multiply driven net. `make formal`
 runs the SymbiYosys proofs of `dv/formal`. `make test` builds and runs every
 test in `dv/tests.list` and ends with `N passed, N failed`. `make test-long`
-runs the 200-job search fairness tests of `dv/tests_long.list`, which take
-about 15 minutes each and stay outside CI; `make test` runs the
-cancelling-flooder test for 25 victim jobs with the same checks. `make mutants`
+runs the top-level search fairness tests of `dv/tests_long.list`, which aim
+at 200 victim jobs. They take 10 to 15 minutes each and stay outside CI, and
+`make test` runs the cancelling-flooder test for 25 victim jobs with the same
+checks. `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench
 builds with `make build TB=<name>`. `make synth` runs synthesis and
 slow-corner timing of the whole block, `make synth-units` of each unit alone,
@@ -135,10 +136,10 @@ list.
 | records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,608 cycles) | 0 | `make test` (port_unit) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
-| victim's share of search time over 200 jobs of large flooding jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.496, 0.254 and 0.494 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
-| share of small victim jobs (detecting, then not detecting) against a flooder that cycles its enables, over whole rounds with at least 200 victim jobs, weights 1:1 and 3:1 | 0.502 and 0.499, 0.250 and 0.249 | 0.500 and 0.250 within 5% | `make test` (search_share_w1, search_share_w3) |
-| worst start delay of those victim jobs, weights 1:1 and 3:1 | 49,785,908 and 104,221,362 cycles | one maximal job (133,543,205 cycles) | `make test` (search_share_w1, search_share_w3) |
-| start delay of a job queued by an idle client | 92,670,621 cycles | one maximal job plus 4,000 cycles | `make test` (search_unit) |
+| victim's share of search time over 200 jobs of large flooding jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.502, 0.258 and 0.498 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
+| share of small victim jobs (detecting, then not detecting) against a flooder that cycles its enables, over whole rounds with at least 200 victim jobs, weights 1:1 and 3:1 | 0.497 and 0.499, 0.249 and 0.250 | 0.500 and 0.250 within 5% | `make test` (search_share_w1, search_share_w3) |
+| worst start delay of those victim jobs, weights 1:1 and 3:1 | 49,990,631 and 117,450,774 cycles | one maximal job (133,543,205 cycles) | `make test` (search_share_w1, search_share_w3) |
+| start delay of a job queued by an idle client | 81,164,933 cycles | one maximal job plus 4,000 cycles (133,547,205) | `make test` (search_unit) |
 | discriminator and loop update per interval in a 95-interval burst | 73 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | C/N0 against the model with the power sum past 46 bits (normalization shift of 4 to 12 bits) | within 0.1 dB | bit-exact inputs, 0.1 dB | `make test` (loop_unit) |
 | code-phase error of four closed-loop channels at 45 dB-Hz with the 15 MHz band limit, 12 ms after pull-in, RMS and worst, BOC(1,1) and BPSK(1) | 0.00004 and 0.00009 chip, 0.00747 and 0.01240 chip | a figure, not a target | `make test` (sys_code_error_boc, sys_code_error_bpsk) |
@@ -148,7 +149,7 @@ list.
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +47.7 ps (sx_disc), every unit in the table below | +175 ps | `make synth-units` |
-| RTL line and branch coverage, 2,808 points, measured before the measurement tick and the timing cuts and not rerun since | 98.5% | 90% | `make coverage` |
+| RTL line and branch coverage, 2,808 points, measured before the measurement tick and this release's changes and not rerun since | 98.5% | 90% | `make coverage` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 
@@ -194,7 +195,7 @@ the known issues). No other unit has been laid out.
 
 - At weights 3:1 a weight-1 client that keeps jobs queued waits, once its
   quantum is spent, for the rest of the other client's three quanta, up to
-  222 M cycles against medium jobs, more than one maximal job
+  228 M cycles against medium jobs, more than one maximal job
   (`search_share_w3_wait`, listed as failing). The round robin bounds to one
   maximal job only the start of a job queued by a client with nothing else
   queued or running.

@@ -111,10 +111,6 @@ generation, and a finished interval of the channel that still waits in the
 queue no longer holds the second entry. The update stage discards such an
 interval without a result when it reaches it, so both entries are free for
 the new generation and its first intervals are never lost for the old one.
-The queue tells a channel's intervals apart by a three-bit count of the
-intervals it has queued, whose low bit is the entry, so this holds while
-fewer than eight intervals of one channel wait in the queue at once. That
-takes seven enables of the channel while its oldest interval still waits.
 
 Two other drops are not lost intervals. A dump of a disabled channel, or one
 that starts no interval, is dropped by the rules above. A dump that finds
@@ -124,6 +120,62 @@ which the engine's pace rules out: at most one dump arrives per 36-cycle
 visit and the intake takes 14 cycles per dump. It is reported only through
 the invalid flag of the interval. If the dropped dump would have opened or
 closed its interval, that interval never finishes and leaves no trace.
+
+Waiting intervals of one channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue tells a channel's intervals apart by a count of the intervals that
+the channel has queued (``turn``, ``TurnW`` bits), whose low bit is the entry.
+The head of the queue is current when its count is one behind the channel's,
+and stale otherwise. A stale interval looks current when ``2^TurnW`` newer
+intervals of its channel wait behind it. The update stage would then hand the
+new generation's sums to the loop engine with the old interval's lost flag,
+and discard the real current interval later. So the count must be wider than
+the number of intervals of one channel that can wait at once.
+
+A channel queues at most one interval per enable, because queuing needs the
+channel's pending flag clear, and only the update stage taking the current
+interval or a new enable clears it. Each of these intervals needs a dump of
+its own enable, because the intake drops dumps while the enable bit is low,
+so the next disable comes after that dump. The scheduler then keeps the dumps
+at least a round apart:
+
+* A disable leaves the channel draining until its visit in the engine has
+  written back, and an enable returns busy meanwhile. Once the visit has
+  written back, the shortest cycle is the disable's two executor cycles and
+  the enable's 20 or so. A decimated disable also holds its owner's enables
+  busy until the phases are rebalanced, which only makes the cycle longer.
+* A channel enabled during a round waits for the next round, and a round
+  visits each member once. So ``w`` waiting intervals of one channel come
+  from visits in ``w`` different rounds.
+* A round starts no earlier than the post of its block, and blocks are posted
+  3,584 cycles apart (256 samples of 14 cycles). Within the budget of 95
+  visits, the last dump of a round reaches the intake by 95 x 36 + 150 =
+  3,570 cycles after the post, and is queued 15 cycles later.
+
+When the ``w``-th interval is queued, the first has therefore waited at least
+``(w - 1) x 3,584 - 3,585`` cycles, which is 21,503 cycles for ``w = 8`` and
+25,087 cycles for ``w = 9``.
+
+The update stage takes intervals in queue order, and the queue holds 128, so
+an interval waits for at most 128 updates (the one in progress and 127
+ahead of it). At the pace measured today (73 cycles per update, 106 when the
+loop engine's divide comes first, with the loop engine at about 90) that is
+at most 13,568 cycles, and five intervals of one channel can wait at once.
+The loop engine is allowed 1,000 cycles per update, though, and then an
+interval can wait 128,000 cycles and 37 intervals of one channel can wait at
+once (36 x 3,584 - 3,585 = 125,439 cycles). A three-bit count covers eight,
+so a host that re-enables a channel every round while the loop engine runs
+slowly could have reached a ninth.
+
+The count is therefore as wide as the queue is deep (seven bits). A stale
+interval could look current only with 128 newer intervals of its channel
+behind it, which the 128-entry queue cannot hold, whatever the pace of the
+loop engine. ``sx_disc_intake`` keeps a count of each channel's waiting
+intervals in simulation and asserts that it stays below 128 and that the
+interval taken as current is the only one of its channel in the queue. The
+unit bench queues 37 intervals of one channel, one per enable, behind a held
+result port, and checks that only the last gives a result.
 
 Update stage
 ------------

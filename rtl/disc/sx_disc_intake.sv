@@ -309,12 +309,12 @@ module sx_disc_intake
 
   assign queue_in     = '{chan: chan, turn: turn_q[chan], lost: dropped_q[chan]};
   assign queue_pop    = done_valid_o && done_ready_i;
-  assign head_current = done_o.turn == TurnW'(turn_q[done_o.chan] - 1'b1);
+  assign head_current = TurnW'(done_o.turn + 1'b1) == turn_q[done_o.chan];
   assign done_stale_o = !head_current || !pending_q[done_o.chan];
 
   sx_fifo #(
       .Width($bits(finished_t)),
-      .Depth(NumChannels)
+      .Depth(DoneQueueDepth)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -425,5 +425,36 @@ module sx_disc_intake
   `SX_ASSERT(EntryFromOwnRead, state_q == StCheck |-> $past(ram_rd_en) && $past(ram_rd_addr)
                                == $past(work_addr_q))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
+
+  // Waiting intervals per channel
+  // The turn tells a channel's current interval from stale ones only while
+  // fewer than 2^TurnW of them wait in the queue. The current one is always
+  // the channel's last, so no interval of its channel may wait behind it.
+`ifdef SX_ASSERTIONS_ON
+  localparam int unsigned WaitingW = $clog2(DoneQueueDepth + 1);
+  localparam logic [WaitingW-1:0] WaitingLimit = WaitingW'(1 << TurnW);
+
+  logic [NumChannels-1:0][WaitingW-1:0] waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      logic [NumChannels-1:0][WaitingW-1:0] waiting_d;
+      waiting_d = waiting_q;
+      if (push) begin
+        waiting_d[chan] = waiting_d[chan] + 1'b1;
+      end
+      if (queue_pop) begin
+        waiting_d[done_o.chan] = waiting_d[done_o.chan] - 1'b1;
+      end
+      waiting_q <= waiting_d;
+    end
+  end
+
+  `SX_ASSERT(WaitingBelowTurnLimit, push |-> waiting_q[chan] < WaitingLimit - 1'b1)
+  `SX_ASSERT(CurrentIsLastWaiting,
+             queue_pop && !done_stale_o |-> waiting_q[done_o.chan] == WaitingW'(1))
+`endif
 
 endmodule

@@ -32,8 +32,11 @@ package sx_disc_pkg;
   } coh_entry_t;
 
   // Finished interval waiting for the update stage. The turn counts the
-  // channel's queued intervals, and its low bit is the entry's bank.
-  localparam int unsigned TurnW = 3;
+  // channel's queued intervals, and its low bit is the entry's bank. A stale
+  // interval would alias the current one only with 2^TurnW newer intervals of
+  // its channel queued behind it, so the turn is as wide as the queue is deep.
+  localparam int unsigned DoneQueueDepth = NumChannels;
+  localparam int unsigned TurnW = $clog2(DoneQueueDepth);
 
   typedef struct packed {
     chan_t            chan;

@@ -811,6 +811,56 @@ module tb_disc_unit;
     end
   endtask
 
+  // Most intervals of one channel that can wait at once: one per enable, with
+  // each enable's visit a round later, against a queue that the loop engine
+  // may drain at 1,000 cycles per interval. Channel 60 holds the update stage
+  // at the held port, and every enable of channel 61 queues one interval. Only
+  // the last of them is current, so it is the one result of channel 61.
+
+  localparam int MostWaiting = 37;
+
+  task automatic test_waiting_limit();
+    int first_result;
+    int first_loss;
+    first_result = results.size();
+    first_loss   = losses.size();
+
+    @(negedge clk);
+    hold_ready = 1'b1;
+    send(make_dump(60, 0, 0, 2, 1, 0, 1'b1));
+    for (int tenure = 0; tenure < MostWaiting; tenure++) begin
+      @(negedge clk);
+      enabled[61] = 1'b0;
+      repeat (2) @(negedge clk);
+      enabled[61] = 1'b1;
+      send(make_dump(61, tenure % 16, 3 * tenure, 2, 1, 0, 1'b1));
+    end
+    idle(40);
+    check(
+        u_dut.u_intake.queue_count == 8'(MostWaiting), $sformatf(
+        "waiting limit: %0d intervals queued, expected %0d", u_dut.u_intake.queue_count, MostWaiting
+        ));
+    check(losses.size() == first_loss, "waiting limit: an enable counted a loss");
+
+    @(negedge clk);
+    hold_ready = 1'b0;
+    wait_results(first_result + 2);
+    idle(MostWaiting * 20 + 300);
+    check(results.size() == first_result + 2, $sformatf(
+          "waiting limit: %0d results, expected 2", results.size() - first_result));
+    if (results.size() >= first_result + 2) begin
+      check(results[first_result].chan == 60, "waiting limit: the held result comes first");
+      check(
+          results[first_result+1].chan == 61 &&
+                results[first_result+1].gen == 4'((MostWaiting - 1) % 16) &&
+                results[first_result+1].epoch == 32'(3 * (MostWaiting - 1)),
+          "waiting limit: a stale interval gave the result");
+      check(results[first_result+1].first && !results[first_result+1].lost,
+            "waiting limit: the current interval is not a fresh one");
+    end
+    $display("waiting limit: %0d intervals of one channel queued", MostWaiting);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random intake traffic against the interval rules: epoch jumps, live
   // changes of K, the offset and N, new generations and disables
@@ -1244,6 +1294,7 @@ module tb_disc_unit;
         test_slot_overrun();
         test_lost_intervals();
         test_reenable_pending();
+        test_waiting_limit();
       end
     join
     $display("divider: %0d requests checked", div_checked);

@@ -445,6 +445,31 @@ alternates between the update stage and the loop engine's port when both are
 waiting, so a request waits for at most one divide of the other side. Each
 response goes to the requester that owns it.
 
+Synthesis
+---------
+
+The multiplies are split so that no stage holds more than a byte product or
+one wide add. Each of the four products in ``cross`` and ``dot`` is built
+from four byte products. The two middle ones are added in the next stage, and
+the sum is added to the two outer ones, which do not overlap, in the stage
+after. The gain correction of ``peak_env`` takes three stages in the same
+way. Both results settle long before they are read, so the update still takes
+73 cycles.
+
+``make synth SYNTH_UNIT=sx_disc`` synthesizes the unit alone and times it at
+the slow corner before placement:
+
+=====================  ==================================================
+figure                 value
+=====================  ==================================================
+cells                  94,127
+flops                  13,654, of which 298 replicas
+macros                 27 ``fakeregfile_128x64``
+worst setup slack      +305.3 ps, from the queue's read pointer to a
+                       channel's pending flag
+worst hold slack       +10.7 ps
+=====================  ==================================================
+
 Timing
 ------
 

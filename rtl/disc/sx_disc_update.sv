@@ -44,6 +44,8 @@ module sx_disc_update
   localparam logic [15:0] InverseGain = 16'd39797;
   localparam int unsigned GainShift = 16;
   localparam int unsigned HalfW = (UW + 1) / 2;
+  localparam int unsigned GainByteW = 8;
+  localparam int unsigned GainProductW = 2 * HalfW + 2 * GainByteW;
   localparam int unsigned HalfMantW = MantW / 2;
 
   typedef enum logic [2:0] {
@@ -126,8 +128,12 @@ module sx_disc_update
   logic [3:0] shift_q;
   logic signed [MantW-1:0] mant_i_q;
   logic signed [MantW-1:0] mant_q_q;
-  logic signed [MantW+HalfMantW-1:0] high_q[4];
-  logic signed [MantW+HalfMantW:0] low_q[4];
+  logic signed [MantW-1:0] high_high_q[4];
+  logic signed [MantW:0] high_low_q[4];
+  logic signed [MantW:0] low_high_q[4];
+  logic [MantW-1:0] low_low_q[4];
+  logic signed [MantW+1:0] middle_q[4];
+  logic signed [2*MantW-1:0] outer_q[4];
   logic signed [2*MantW-1:0] product_q[4];
   logic signed [CordInW-1:0] cross_q;
   logic signed [CordInW-1:0] dot_q;
@@ -155,7 +161,7 @@ module sx_disc_update
     mant_q_q <= MantW'(prompt_q >>> shift_q);
   end
 
-  // Cross and dot products, each from two half products
+  // Cross and dot products, each from four byte products
   // Factor replicas
   // Every factor bit feeds the partial products of two multiplies, so the dot
   // products read their own copies of the factors, loaded beside prev_q and
@@ -181,11 +187,33 @@ module sx_disc_update
   assign factor_prev = '{prev_q.i, prev_q.q, $signed(prev_i_rep_q), $signed(prev_q_rep_q)};
   assign factor_mant = '{mant_q_q, mant_i_q, $signed(mant_i_rep_q), $signed(mant_q_rep_q)};
 
+  // Signed high bytes, low bytes with a zero sign bit
+  logic signed [HalfMantW-1:0] prev_high[4];
+  logic signed [  HalfMantW:0] prev_low [4];
+  logic signed [HalfMantW-1:0] mant_high[4];
+  logic signed [  HalfMantW:0] mant_low [4];
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      prev_high[k] = factor_prev[k][MantW-1:HalfMantW];
+      prev_low[k]  = {1'b0, factor_prev[k][HalfMantW-1:0]};
+      mant_high[k] = factor_mant[k][MantW-1:HalfMantW];
+      mant_low[k]  = {1'b0, factor_mant[k][HalfMantW-1:0]};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 4; k++) begin
-      high_q[k] <= factor_prev[k] * $signed(factor_mant[k][MantW-1:HalfMantW]);
-      low_q[k] <= factor_prev[k] * $signed({1'b0, factor_mant[k][HalfMantW-1:0]});
-      product_q[k] <= ((2 * MantW)'(high_q[k]) <<< HalfMantW) + (2 * MantW)'(low_q[k]);
+      high_high_q[k] <= prev_high[k] * mant_high[k];
+      high_low_q[k] <= prev_high[k] * mant_low[k];
+      low_high_q[k] <= prev_low[k] * mant_high[k];
+      low_low_q[k] <= prev_low[k][HalfMantW-1:0] * mant_low[k][HalfMantW-1:0];
+
+      // The outer byte products do not overlap, so they are joined, not added
+      middle_q[k] <= (MantW + 2)'(high_low_q[k]) + (MantW + 2)'(low_high_q[k]);
+      outer_q[k] <= {high_high_q[k], low_low_q[k]};
+
+      product_q[k] <= outer_q[k] + ((2 * MantW)'(middle_q[k]) <<< HalfMantW);
     end
     cross_q <= CordInW'(product_q[0]) - CordInW'(product_q[1]);
     dot_q   <= CordInW'(product_q[2]) + CordInW'(product_q[3]);
@@ -274,15 +302,24 @@ module sx_disc_update
     end
   end
 
-  // Peak envelope without the CORDIC gain, two half products then their sum
-  logic [HalfW+15:0] gain_high_q;
-  logic [HalfW+15:0] gain_low_q;
-  logic [  EnvW-1:0] peak_env_q;
+  // Peak envelope without the CORDIC gain
+  // Each half of the peak meets each byte of the gain in its own product, the
+  // byte pairs are added in the next stage and the halves in the one after.
+  // The result is read many cycles after the peak settles.
+  logic [1:0][HalfW+GainByteW-1:0] gain_high_q;
+  logic [1:0][HalfW+GainByteW-1:0] gain_low_q;
+  logic [HalfW+2*GainByteW-1:0] gain_high_sum_q;
+  logic [HalfW+2*GainByteW-1:0] gain_low_sum_q;
+  logic [EnvW-1:0] peak_env_q;
 
   always_ff @(posedge clk_i) begin
-    gain_high_q <= peak_q[UW-1:HalfW] * InverseGain;
-    gain_low_q <= peak_q[HalfW-1:0] * InverseGain;
-    peak_env_q  <= EnvW'((({gain_high_q, HalfW'(0)}) + (HalfW + HalfW + 16)'(gain_low_q)) >> GainShift);
+    for (int byte_index = 0; byte_index < 2; byte_index++) begin
+      gain_high_q[byte_index] <= peak_q[UW-1:HalfW] * InverseGain[byte_index*GainByteW+:GainByteW];
+      gain_low_q[byte_index]  <= peak_q[HalfW-1:0] * InverseGain[byte_index*GainByteW+:GainByteW];
+    end
+    gain_high_sum_q <= {gain_high_q[1], GainByteW'(0)} + (HalfW + 2 * GainByteW)'(gain_high_q[0]);
+    gain_low_sum_q <= {gain_low_q[1], GainByteW'(0)} + (HalfW + 2 * GainByteW)'(gain_low_q[0]);
+    peak_env_q <= EnvW'(({gain_high_sum_q, HalfW'(0)} + GainProductW'(gain_low_sum_q)) >> GainShift);
   end
 
   // Code discriminator
@@ -407,6 +444,9 @@ module sx_disc_update
   `SX_ASSERT(
       FactorReplicas,
       state_q == StRun |-> prev_i_rep_q == prev_q.i && prev_q_rep_q == prev_q.q && mant_i_rep_q == mant_i_q && mant_q_rep_q == mant_q_q)
+  `SX_ASSERT(PeakEnvSettled, state_q == StCode && code_done |-> $past(state_q, 3) == StCode)
+  `SX_ASSERT(CrossDotSettled, state_q == StRun && run_q == RunW'(FreqSlot) |-> $stable(cross_q)
+                              && $stable(dot_q))
   `SX_ASSERT(FeedBeforeOutput, state_q == StRun && run_q < RunW'(FeedSlots) |-> !last_out_q)
 
 endmodule

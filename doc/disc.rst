@@ -56,7 +56,7 @@ Dumps enter two slots and are taken one at a time. The intake spends 14
 cycles on a dump: eight to reduce the epoch count modulo ``K``, then a read,
 a cycle that registers the stored entry, two cycles to decide, and the ten
 additions with the write. So it keeps up
-with one dump per visit (36 cycles) with room to spare, and the slots absorb
+with one dump per visit (34 cycles back to back) with room to spare, and the slots absorb
 dumps that come closer together.
 
 Interval rules
@@ -116,7 +116,7 @@ Two other drops are not lost intervals. A dump of a disabled channel, or one
 that starts no interval, is dropped by the rules above. A dump that finds
 both intake slots taken is dropped too, and the channel's open interval
 becomes invalid if a later dump continues it. That is the dump-slot overrun,
-which the engine's pace rules out: at most one dump arrives per 36-cycle
+which the engine's pace rules out: at most one dump arrives per 34-cycle
 visit and the intake takes 14 cycles per dump. It is reported only through
 the invalid flag of the interval. If the dropped dump would have opened or
 closed its interval, that interval never finishes and leaves no trace.
@@ -150,8 +150,9 @@ at least a round apart:
   from visits in ``w`` different rounds.
 * A round starts no earlier than the post of its block, and blocks are posted
   3,584 cycles apart (256 samples of 14 cycles). Within the budget of 95
-  visits, the last dump of a round reaches the intake by 95 x 36 + 150 =
-  3,570 cycles after the post, and is queued 15 cycles later.
+  visits, counted at the budget's 36 cycles each, the last dump of a round
+  reaches the intake by 95 x 36 + 150 = 3,570 cycles after the post, and is
+  queued 15 cycles later.
 
 When the ``w``-th interval is queued, the first has therefore waited at least
 ``(w - 1) x 3,584 - 3,585`` cycles, which is 21,503 cycles for ``w = 8`` and

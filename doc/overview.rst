@@ -48,8 +48,10 @@ ingest. What a reset of each domain alone does is given in :doc:`interface`.
 Budget
 ------
 
-A visit takes 36 engine cycles, 32 of compute and four for the context swap,
-so a block of 3,584 cycles holds 99 visits. Admission keeps the demand at 94
+Back to back, a visit takes 34 engine cycles in the RTL, 32 of compute and
+two for the context swap. The budgets count 36 cycles per visit, so a block
+of 3,584 cycles holds 99 visits, and the two cycles per visit that the RTL
+does not use (190 cycles in a round of 95 visits) are kept as margin. Admission keeps the demand at 94
 units of full-rate work (376 quarter units), and a round never holds more than
 95 visits. A full-rate dump must reach memory within 7,168 cycles of its last
 sample and a decimated one within 17,920. The time runs from the front-end

@@ -71,7 +71,7 @@ b mod 4)`` with a priority encoder and issues one visit per set bit. A visit
 carries the channel, client, generation, block ``b``, the first-visit and
 short flags, the two pending bits, an optional tick (see below), and the
 channel's configuration, control words and NCO state, read when the visit is
-issued. The engine takes a visit every 36 cycles.
+issued. The engine takes a visit every 34 cycles when visits run back to back.
 
 A channel's visit is not issued while its previous visit is still in the
 engine (between issue and writeback). This only stalls when one channel is
@@ -366,7 +366,7 @@ So a tick candidate registers the next block with its context and spends two
 extra cycles before the visit output, one for the two subtractions against
 the round block and the tick block, and one to form the offset. Other visits
 go out as before. The delay falls once per masked channel and tick, well
-inside the 36 cycles of the engine's previous visit, and it keeps the visit
+inside the 34 cycles of the engine's previous visit, and it keeps the visit
 issue path as it was.
 
 Latch and store

@@ -100,7 +100,9 @@ cycles at dispatch. A maximal job (41 bins, 2,048 phases, 8 sums, step 255,
 fine frequency and a capture) has ``P = 98,005`` and costs 128,582,560 +
 294,265 + 83,140 + 200 + 4,583,040 = 133,543,205 cycles (233 ms). A
 client's quantum is its weight times 133,543,205, with a weight of zero taken
-as one, so every quantum covers a maximal job.
+as one, so every quantum covers a maximal job. The product is formed in
+three register stages, so a new weight takes effect three cycles after it
+is written.
 
 The datapath tells the round robin when each grid pass, the refinement and
 the fine pass start. At the job's end the client gets back the price of every
@@ -172,7 +174,10 @@ six jobs for every five of client 0's and both use the same number of cycles.
 
 The deficits are 36 bits wide and never leave ``[-133,543,205, 255 *
 133,543,205]``. Every update is one add of 36 bits in its own cycle: the
-charge, the refund, the pay-off and the quantum never meet.
+charge, the refund, the pay-off and the quantum never meet. The adds are
+carry-select adders of three 12-bit blocks, so an add and the credit test
+after it fit in the cycle, and a pick always reads deficits that no update
+of the same cycle is still changing.
 
 Snapshot tags
 -------------

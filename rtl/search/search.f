@@ -8,6 +8,7 @@ rtl/search/sx_search_grid.sv
 rtl/search/sx_search_refine.sv
 rtl/search/sx_search_core.sv
 rtl/search/sx_search_queue.sv
+rtl/search/sx_search_add_select.sv
 rtl/search/sx_search_wdrr.sv
 rtl/search/sx_search_fine_div.sv
 rtl/search/sx_search_fine_sqrt.sv

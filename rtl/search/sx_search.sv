@@ -144,11 +144,24 @@ module sx_search
   );
 
   // Capture or reuse, and the cost that goes with it
+  cost_t [NumClients-1:0] fixed_cost;
+
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       head_capture[c] = !head_job[c].reuse || !tag_valid_q || tag_client_q != 1'(c);
-      pick_cost[c] = head_cost[c] + CostW'(head_capture[c] ? JobPrice + CapturePrice : JobPrice);
+      fixed_cost[c]   = CostW'(head_capture[c] ? JobPrice + CapturePrice : JobPrice);
     end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_pick_cost
+    sx_search_add_select #(
+        .Width(CostW)
+    ) u_pick_cost (
+        .a_i    (head_cost[c]),
+        .b_i    (fixed_cost[c]),
+        .carry_i(1'b0),
+        .sum_o  (pick_cost[c])
+    );
   end
 
   sx_search_wdrr u_wdrr (

@@ -33,6 +33,12 @@ module sx_search_wdrr
   localparam int unsigned QuantumW = DeficitW - 1;
   localparam int unsigned RefineW = PassCostW + 2;
 
+  // One level of full adders, carry word above the sum word
+  function automatic logic [2*QuantumW-1:0] carry_save(
+      logic [QuantumW-1:0] a, logic [QuantumW-1:0] b, logic [QuantumW-1:0] c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+  endfunction
+
   deficit_t [NumClients-1:0] deficit_q;
   deficit_t [NumClients-1:0] deficit_d;
   logic [NumClients-1:0][QuantumW-1:0] quantum_q;
@@ -61,12 +67,67 @@ module sx_search_wdrr
   cost_t stage_cost;
 
   // Quantum per client, a weight of zero counts as one
+  // The weight is registered off the port, its eight multiples of the job
+  // bound are reduced to a sum and a carry word in the next cycle, and the
+  // two are added in the third. A new weight therefore takes effect three
+  // cycles after it is written.
+  logic [NumClients-1:0][7:0] weight_q;
+  logic [NumClients-1:0][QuantumW-1:0] quantum_sum_q;
+  logic [NumClients-1:0][QuantumW-1:0] quantum_carry_q;
+  logic [NumClients-1:0][QuantumW-1:0] quantum_sum;
+  logic [NumClients-1:0][QuantumW-1:0] quantum_carry;
+  logic [NumClients-1:0][QuantumW-1:0] quantum;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      logic [7:0][QuantumW-1:0] term;
+      logic [QuantumW-1:0] sum_a;
+      logic [QuantumW-1:0] carry_a;
+      logic [QuantumW-1:0] sum_b;
+      logic [QuantumW-1:0] carry_b;
+      logic [QuantumW-1:0] sum_c;
+      logic [QuantumW-1:0] carry_c;
+      logic [QuantumW-1:0] sum_d;
+      logic [QuantumW-1:0] carry_d;
+      logic [QuantumW-1:0] sum_e;
+      logic [QuantumW-1:0] carry_e;
+      for (int k = 0; k < 8; k++) begin
+        term[k] = weight_q[c][k] ? QuantumW'(MaxJobCost) << k : '0;
+      end
+
+      // Carry-save tree, eight terms to two
+      {carry_a, sum_a} = carry_save(term[0], term[1], term[2]);
+      {carry_b, sum_b} = carry_save(term[3], term[4], term[5]);
+      {carry_c, sum_c} = carry_save(sum_a, carry_a, sum_b);
+      {carry_d, sum_d} = carry_save(carry_b, term[6], term[7]);
+      {carry_e, sum_e} = carry_save(sum_c, carry_c, sum_d);
+      {quantum_carry[c], quantum_sum[c]} = carry_save(sum_e, carry_e, carry_d);
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_quantum
+    sx_search_add_select #(
+        .Width(QuantumW)
+    ) u_quantum (
+        .a_i    (quantum_sum_q[c]),
+        .b_i    (quantum_carry_q[c]),
+        .carry_i(1'b0),
+        .sum_o  (quantum[c])
+    );
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quantum_q <= '0;
+      weight_q        <= '0;
+      quantum_sum_q   <= '0;
+      quantum_carry_q <= '0;
+      quantum_q       <= '0;
     end else begin
       for (int c = 0; c < NumClients; c++) begin
-        quantum_q[c] <= QuantumW'(weight_i[c] == '0 ? 8'd1 : weight_i[c]) * QuantumW'(MaxJobCost);
+        weight_q[c]        <= weight_i[c] == '0 ? 8'd1 : weight_i[c];
+        quantum_sum_q[c]   <= quantum_sum[c];
+        quantum_carry_q[c] <= quantum_carry[c];
+        quantum_q[c]       <= quantum[c];
       end
     end
   end
@@ -96,12 +157,44 @@ module sx_search_wdrr
   end
 
   // Deficit update, one add per cycle
+  // Each add is a carry-select adder of three 12-bit blocks, because a
+  // 36-bit ripple with its select and credit test does not fit the cycle.
+  deficit_t [NumClients-1:0] gain;
+  deficit_t spend_addend;
+  deficit_t spend_deficit;
+
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      paid[c] = deficit_q[c] + DeficitW'(quantum_q[c]);
+      gain[c] = DeficitW'(quantum_q[c]);
     end
-    spent = deficit_q[spend_client_q] - DeficitW'(spend_cost_q);
-    refunded = deficit_q[spend_client_q] + DeficitW'(left_q);
+    spend_deficit = deficit_q[spend_client_q];
+    spend_addend  = ~DeficitW'(spend_cost_q);
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_paid
+    sx_search_add_select u_paid (
+        .a_i    (deficit_q[c]),
+        .b_i    (gain[c]),
+        .carry_i(1'b0),
+        .sum_o  (paid[c])
+    );
+  end
+
+  sx_search_add_select u_spent (
+      .a_i    (spend_deficit),
+      .b_i    (spend_addend),
+      .carry_i(1'b1),
+      .sum_o  (spent)
+  );
+
+  sx_search_add_select u_refunded (
+      .a_i    (spend_deficit),
+      .b_i    (DeficitW'(left_q)),
+      .carry_i(1'b0),
+      .sum_o  (refunded)
+  );
+
+  always_comb begin
     deficit_d = deficit_q;
     last_d = last_q;
     if (spend_q) begin
@@ -194,6 +287,7 @@ module sx_search_wdrr
   `SX_ASSERT(SpendAlone, spend_q |-> !pick_i && !boundary_i && !stage_valid_i)
   `SX_ASSERT(GrantNotInDebt, grant_o |-> !deficit_q[grant_client_o][DeficitW-1])
   `SX_ASSERT(NoGrantWhileSettling, settle |-> !grant_o)
+  `SX_ASSERT(GrantSeesSettledDeficits, grant_o |-> deficit_d == deficit_q)
   `SX_ASSERT(StageWhileRunning, stage_valid_i |-> !pick_i && !boundary_i)
   `SX_ASSERT(StageWithinPrice, stage_valid_i |-> stage_cost <= left_q)
   `SX_ASSERT(RefundWithinCharge, boundary_i |-> left_q <= spend_cost_q)

@@ -5,6 +5,7 @@ rtl/search/sx_search_pkg.sv
 dv/tb/search/tb_search_pkg.sv
 dv/tb/search/tb_search_core_model.sv
 rtl/search/sx_search_queue.sv
+rtl/search/sx_search_add_select.sv
 rtl/search/sx_search_wdrr.sv
 rtl/search/sx_search_fine_div.sv
 rtl/search/sx_search_fine_sqrt.sv

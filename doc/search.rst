@@ -254,7 +254,7 @@ any) has finished. We first project the estimate, then issue the commands.
 
 The start block is ``B = floor(count / 256) + 16``, read when the hand-over
 begins. Sixteen blocks (4,096 samples, about 100 us) cover the projection
-(about 200 cycles) and the commands with a wide margin. If the enable lands
+(under 400 cycles) and the commands with a wide margin. If the enable lands
 late anyway, the engine advances the channel across the missed blocks as a
 span, so the phase stays right and only the first epoch is invalid.
 
@@ -280,8 +280,9 @@ The datapath reports ``code_phase`` so that a code period starts at raw sample
 ``snap_start + 4 * code_phase / 256``. The initial chip is ``X >> 32`` and the
 initial fraction ``X mod 2^32``. The secondary index and the carrier phase are
 unknown and written as zero. The products use one shift-and-add multiplier
-(48 by 32 bits, one bit per cycle) and the modulo uses an iterative divider
-(68 by 47 bits).
+(48 by 32 bits, one bit every two cycles) and the modulo uses an iterative
+divider (68 by 47 bits). Every sum, difference and magnitude goes through one
+50-bit adder that takes three cycles, 17 bits at a time.
 
 The commands go out one at a time on lane 2, each waiting for its response.
 They carry ``src = SrcSearch``, the job's client, the global channel and the

@@ -1,11 +1,11 @@
 // Hand-over of a detection to a tracking channel. We project the refined code
 // phase and carrier to a start block a fixed margin ahead of the sample
-// counter, with one iterative multiplier and one iterative divider for the
-// modulo. Then lane 2 of the command port reads the channel's generation,
-// which its control writes must carry, saves the eight channel words, writes
-// the projected ones with a zero rate and enables the channel. A refused write
-// or enable puts the saved words back, so a refusal leaves the channel as it
-// was.
+// counter, with one iterative multiplier, one iterative divider for the modulo
+// and one adder that takes three cycles per sum, low part first. Then lane 2
+// of the command port reads the channel's generation, which its control writes
+// must carry, saves the eight channel words, writes the projected ones with a
+// zero rate and enables the channel. A refused write or enable puts the saved
+// words back, so a refusal leaves the channel as it was.
 
 `include "sx_assert.svh"
 
@@ -46,20 +46,30 @@ module sx_search_handover
   localparam logic [17:0] CodeDopplerScale = 18'd178667;
   localparam int unsigned MulA = 48;
   localparam int unsigned MulB = 32;
-  localparam int unsigned ElapsedLowW = 26;
   localparam int unsigned ModNumW = 68;
   localparam int unsigned ModDenW = 47;
+  localparam int unsigned AddW = 50;
+  localparam int unsigned AddPartW = 17;
+  localparam int unsigned AddTopW = AddW - 2 * AddPartW;
   localparam logic [CodeRateW-1:0] MaxCodeRate = CodeRateW'((1 << 27) - 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     HoIdle,
-    HoSetup,
+    HoTotal,
+    HoOffset,
     HoSince,
+    HoElapsed,
+    HoRatioAbs,
     HoRatio,
     HoRate,
+    HoRateSum,
+    HoFreqAbs,
     HoFreq,
-    HoElapsed,
+    HoFreqSign,
+    HoPhaseAbs,
+    HoPhase,
     HoModulo,
+    HoWrap,
     HoSend,
     HoWait,
     HoDone
@@ -70,12 +80,10 @@ module sx_search_handover
   logic signed [33:0] freq_q8_q;
   logic signed [33:0] offset_q8_q;
   logic signed [49:0] elapsed_q;
-  logic [ElapsedLowW:0] elapsed_low_q;
   logic [49:0] elapsed_sub;
-  logic [49-ElapsedLowW:0] elapsed_high;
   logic [CodeRateW-1:0] code_rate_q;
   logic signed [CarrFreqW-1:0] carr_freq_q;
-  logic signed [31:0] ratio_q;
+  logic [MulA-1:0] magnitude_q;
   logic [ChipW-1:0] chip_q;
   logic [CodeFracW-1:0] frac_q;
   logic [StepW-1:0] step_q;
@@ -102,13 +110,32 @@ module sx_search_handover
   logic [ModDenW-1:0] modulus;
   logic [ModNumW-1:0] phase_num_q;
   logic mul_started_q;
-  logic signed [33:0] total;
   logic [SampleCountW-1:0] since_q;
-  logic signed [31:0] ratio;
-  logic signed [34:0] delta;
-  logic signed [34:0] rate;
-  logic signed [CarrFreqW-1:0] freq;
+  logic [34:0] delta;
+  logic [34:0] rate;
   logic [ModDenW-1:0] phase;
+  logic offset_negative;
+  logic freq_negative;
+  logic elapsed_negative;
+  logic wrap;
+  logic [33:0] offset_ones;
+  logic [33:0] freq_ones;
+  logic [CarrFreqW-1:0] carrier_ones;
+  logic [MulA-1:0] elapsed_ones;
+
+  // Two-cycle adder
+  logic adding;
+  logic [1:0] add_step_q;
+  logic add_last;
+  logic [AddPartW:0] add_low_q;
+  logic [AddPartW:0] add_mid_q;
+  logic [AddW-1:0] add_a;
+  logic [AddW-1:0] add_b;
+  logic add_carry;
+  logic [AddPartW:0] add_low;
+  logic [AddPartW:0] add_mid;
+  logic [AddTopW-1:0] add_top;
+  logic [AddW-1:0] sum;
   logic accepted;
   logic halt;
   logic [3:0] written;
@@ -116,8 +143,6 @@ module sx_search_handover
   logic unused_fields;
 
   assign elapsed_sub = 50'($signed(result_i.code_phase) * 4);
-  assign elapsed_high = {2'b00, since_q[SampleCountW-1:ElapsedLowW-8]} -
-      elapsed_sub[49:ElapsedLowW] - (50 - ElapsedLowW)'(elapsed_low_q[ElapsedLowW]);
 
   chan_reg_e word;
   logic [2:0] word_index;
@@ -155,37 +180,22 @@ module sx_search_handover
       .rem_o  (remainder)
   );
 
-  function automatic logic [33:0] magnitude34(logic signed [33:0] v);
-    return v < 0 ? 34'(-v) : 34'(v);
-  endfunction
-
   // Multiplier operands per step
+  // Every operand of a is a magnitude formed by the adder beforehand, and the
+  // ratio stays below 2^27, so its sign is the sign of the offset.
+  assign mul_a = magnitude_q;
+
   always_comb begin
-    mul_a = '0;
-    mul_b = '0;
     case (state_q)
-      HoRatio: begin
-        mul_a = MulA'(magnitude34(offset_q8_q));
-        mul_b = MulB'(CodeDopplerScale);
-      end
-      HoRate: begin
-        mul_a = MulA'(ratio_q < 0 ? 32'(-ratio_q) : 32'(ratio_q));
-        mul_b = job_i.code_rate;
-      end
-      HoFreq: begin
-        mul_a = MulA'(magnitude34(freq_q8_q));
-        mul_b = MulB'(FreqScale);
-      end
-      HoElapsed: begin
-        mul_a = MulA'(elapsed_q < 0 ? -elapsed_q : elapsed_q);
-        mul_b = code_rate_q;
-      end
-      default: ;
+      HoRatio: mul_b = MulB'(CodeDopplerScale);
+      HoRate:  mul_b = job_i.code_rate;
+      HoFreq:  mul_b = MulB'(FreqScale);
+      default: mul_b = code_rate_q;
     endcase
   end
 
   assign mul_start = !mul_started_q &&
-      (state_q == HoRatio || state_q == HoRate || state_q == HoFreq || state_q == HoElapsed);
+      (state_q == HoRatio || state_q == HoRate || state_q == HoFreq || state_q == HoPhase);
   assign mod_start = state_q == HoModulo && !mul_started_q;
 
   // Command words
@@ -247,18 +257,106 @@ module sx_search_handover
 
   assign cmd_valid_o = state_q == HoSend;
 
-  // Step arithmetic
+  // Adder operands per step
+  // A difference adds the inverted subtrahend with a carry in, and a
+  // magnitude or a negation inverts the value and adds one.
+  assign offset_negative = offset_q8_q < 0;
+  assign freq_negative = freq_q8_q < 0;
+  assign elapsed_negative = elapsed_q < 0;
+  assign delta = product[66:32];
+  assign wrap = elapsed_negative && remainder != '0;
+  assign offset_ones = offset_q8_q ^ {34{offset_negative}};
+  assign freq_ones = freq_q8_q ^ {34{freq_negative}};
+  assign carrier_ones = product[63:16] ^ {CarrFreqW{freq_negative}};
+  assign elapsed_ones = elapsed_q[MulA-1:0] ^ {MulA{elapsed_negative}};
+
   always_comb begin
-    total = 34'(result_i.doppler) + (fine_valid_i ? 34'(fine_hz_i) : '0);
-    ratio = 32'(product >> 24);
-    delta = 35'(product >> 32);
-    rate = ratio_q < 0 ? 35'(job_i.code_rate) - delta : 35'(job_i.code_rate) + delta;
-    freq = CarrFreqW'(product >> 16);
-    phase = elapsed_q < 0 && remainder != '0 ? modulus - remainder : remainder;
+    add_a = '0;
+    add_b = '0;
+    add_carry = 1'b0;
+    unique case (state_q)
+      HoTotal: begin
+        add_a = AddW'(result_i.doppler);
+        add_b = fine_valid_i ? AddW'(fine_hz_i) : '0;
+      end
+      HoOffset: begin
+        add_a = AddW'(freq_q8_q);
+        add_b = ~AddW'(34'(job_i.center_hz) <<< 8);
+        add_carry = 1'b1;
+      end
+      HoSince: begin
+        add_a = AddW'({block_q, 8'b0});
+        add_b = ~AddW'(result_i.snap_start);
+        add_carry = 1'b1;
+      end
+      HoElapsed: begin
+        add_a = {2'b00, since_q, 8'b0};
+        add_b = ~elapsed_sub;
+        add_carry = 1'b1;
+      end
+      HoRatioAbs: begin
+        add_a = AddW'(offset_ones);
+        add_carry = offset_negative;
+      end
+      HoRateSum: begin
+        add_a = AddW'(job_i.code_rate);
+        add_b = offset_negative ? ~AddW'(delta) : AddW'(delta);
+        add_carry = offset_negative;
+      end
+      HoFreqAbs: begin
+        add_a = AddW'(freq_ones);
+        add_carry = freq_negative;
+      end
+      HoFreqSign: begin
+        add_a = AddW'(carrier_ones);
+        add_carry = freq_negative;
+      end
+      HoPhaseAbs: begin
+        add_a = AddW'(elapsed_ones);
+        add_carry = elapsed_negative;
+      end
+      HoWrap: begin
+        add_a = AddW'(wrap ? modulus : remainder);
+        add_b = wrap ? ~AddW'(remainder) : '0;
+        add_carry = wrap;
+      end
+      default: ;
+    endcase
+  end
+
+  assign adding = state_q inside {HoTotal, HoOffset, HoSince, HoElapsed, HoRatioAbs, HoRateSum,
+                                  HoFreqAbs, HoFreqSign, HoPhaseAbs, HoWrap};
+  assign add_low = (AddPartW + 1)'(add_a[AddPartW-1:0]) + (AddPartW + 1)'(add_b[AddPartW-1:0]) +
+      (AddPartW + 1)'(add_carry);
+  assign add_mid = (AddPartW + 1)'(add_a[AddPartW+:AddPartW]) +
+      (AddPartW + 1)'(add_b[AddPartW+:AddPartW]) + (AddPartW + 1)'(add_low_q[AddPartW]);
+  assign add_top = add_a[AddW-1-:AddTopW] + add_b[AddW-1-:AddTopW] + AddTopW'(add_mid_q[AddPartW]);
+  assign sum = {add_top, add_mid_q[AddPartW-1:0], add_low_q[AddPartW-1:0]};
+  assign add_last = add_step_q == 2'd2;
+
+  // Results of the last step
+  always_comb begin
+    rate = sum[34:0];
+    phase = sum[ModDenW-1:0];
     accepted = rsp_i.status == AdmitAccepted;
     halt = !accepted || ((stop_q || abort_i) && step_q != StepEnable);
     written = step_q < StepWrite ? '0 : 4'(step_q - StepWrite) + 4'(accepted);
     saving = accepted && step_q >= StepRead && step_q < StepWrite;
+  end
+
+  // The low and middle parts with their carries are taken in every cycle. A
+  // step holds its operands for its three cycles, so each part reads the
+  // carry of the same sum.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_step_q <= '0;
+      add_low_q  <= '0;
+      add_mid_q  <= '0;
+    end else begin
+      add_step_q <= adding && !add_last && !abort_i ? add_step_q + 1'b1 : '0;
+      add_low_q  <= add_low;
+      add_mid_q  <= add_mid;
+    end
   end
 
   // Sequencer
@@ -272,7 +370,7 @@ module sx_search_handover
       since_q       <= '0;
       code_rate_q   <= '0;
       carr_freq_q   <= '0;
-      ratio_q       <= '0;
+      magnitude_q   <= '0;
       chip_q        <= '0;
       frac_q        <= '0;
       step_q        <= '0;
@@ -306,82 +404,135 @@ module sx_search_handover
           HoIdle: begin
             if (start_i) begin
               block_q       <= count_i[SampleCountW-1:8] + BlockW'(MarginBlocks);
-              freq_q8_q     <= total;
               attempted_q   <= 1'b0;
               outcome_q     <= AdmitAccepted;
               refused_q     <= StepNone;
               stop_q        <= 1'b0;
               restoring_q   <= 1'b0;
               mul_started_q <= 1'b0;
-              state_q       <= HoSetup;
+              state_q       <= HoTotal;
             end
           end
 
-          HoSetup: begin
-            offset_q8_q <= freq_q8_q - (34'(job_i.center_hz) <<< 8);
-            since_q     <= {block_q, 8'b0} - result_i.snap_start;
-            state_q     <= HoSince;
+          // Carrier of the detection and its offset from the centre
+          HoTotal: begin
+            if (add_last) begin
+              freq_q8_q <= sum[33:0];
+              state_q   <= HoOffset;
+            end
+          end
+
+          HoOffset: begin
+            if (add_last) begin
+              offset_q8_q <= sum[33:0];
+              state_q     <= HoSince;
+            end
           end
 
           // Time from the code phase to the start block in 2^-8 raw samples
-          // The difference takes two cycles, the low half here and the high
-          // half with its borrow in every cycle of HoRatio, which waits for a
-          // whole multiply. Nothing reads it before HoElapsed.
           HoSince: begin
-            elapsed_low_q <= {1'b0, since_q[ElapsedLowW-9:0], 8'b0} -
-                {1'b0, elapsed_sub[ElapsedLowW-1:0]};
-            state_q <= HoRatio;
-          end
-
-          HoRatio: begin
-            elapsed_q <= {elapsed_high, elapsed_low_q[ElapsedLowW-1:0]};
-            if (mul_done) begin
-              ratio_q <= offset_q8_q < 0 ? -ratio : ratio;
-              mul_started_q <= 1'b0;
-              state_q <= HoRate;
-            end
-          end
-
-          // Code rate with the code Doppler of the offset from the centre
-          HoRate: begin
-            if (mul_done) begin
-              if (rate < 0) begin
-                code_rate_q <= '0;
-              end else if (rate > 35'(MaxCodeRate)) begin
-                code_rate_q <= MaxCodeRate;
-              end else begin
-                code_rate_q <= CodeRateW'(rate);
-              end
-              mul_started_q <= 1'b0;
-              state_q <= HoFreq;
-            end
-          end
-
-          HoFreq: begin
-            if (mul_done) begin
-              carr_freq_q <= freq_q8_q < 0 ? -freq : freq;
-              mul_started_q <= 1'b0;
+            if (add_last) begin
+              since_q <= sum[SampleCountW-1:0];
               state_q <= HoElapsed;
             end
           end
 
           HoElapsed: begin
+            if (add_last) begin
+              elapsed_q <= sum;
+              state_q   <= HoRatioAbs;
+            end
+          end
+
+          // Code rate with the code Doppler of the offset from the centre
+          HoRatioAbs: begin
+            if (add_last) begin
+              magnitude_q <= MulA'(sum[33:0]);
+              state_q     <= HoRatio;
+            end
+          end
+
+          HoRatio: begin
             if (mul_done) begin
-              phase_num_q <= ModNumW'(product >> 8);
+              magnitude_q   <= MulA'(product[55:24]);
               mul_started_q <= 1'b0;
-              state_q <= HoModulo;
+              state_q       <= HoRate;
+            end
+          end
+
+          HoRate: begin
+            if (mul_done) begin
+              mul_started_q <= 1'b0;
+              state_q       <= HoRateSum;
+            end
+          end
+
+          HoRateSum: begin
+            if (add_last) begin
+              if (rate[34]) begin
+                code_rate_q <= '0;
+              end else if (rate[33:CodeRateW-5] != '0) begin
+                code_rate_q <= MaxCodeRate;
+              end else begin
+                code_rate_q <= rate[CodeRateW-1:0];
+              end
+              state_q <= HoFreqAbs;
+            end
+          end
+
+          // Carrier word
+          HoFreqAbs: begin
+            if (add_last) begin
+              magnitude_q <= MulA'(sum[33:0]);
+              state_q     <= HoFreq;
+            end
+          end
+
+          HoFreq: begin
+            if (mul_done) begin
+              mul_started_q <= 1'b0;
+              state_q       <= HoFreqSign;
+            end
+          end
+
+          HoFreqSign: begin
+            if (add_last) begin
+              carr_freq_q <= sum[CarrFreqW-1:0];
+              state_q     <= HoPhaseAbs;
+            end
+          end
+
+          // Code phase at the start block, modulo the code length
+          HoPhaseAbs: begin
+            if (add_last) begin
+              magnitude_q <= sum[MulA-1:0];
+              state_q     <= HoPhase;
+            end
+          end
+
+          HoPhase: begin
+            if (mul_done) begin
+              phase_num_q   <= ModNumW'(product >> 8);
+              mul_started_q <= 1'b0;
+              state_q       <= HoModulo;
+            end
+          end
+
+          HoModulo: begin
+            if (mod_done) begin
+              mul_started_q <= 1'b0;
+              state_q       <= HoWrap;
             end
           end
 
           // A negative elapsed time counts back from the modulus
-          HoModulo: begin
-            if (mod_done) begin
-              chip_q <= ChipW'(phase >> 32);
-              frac_q <= phase[CodeFracW-1:0];
-              mul_started_q <= 1'b0;
-              step_q <= '0;
+          HoWrap: begin
+            if (add_last) begin
+              chip_q      <= ChipW'(phase >> 32);
+              frac_q      <= phase[CodeFracW-1:0];
+              step_q      <= '0;
               attempted_q <= 1'b1;
-              state_q <= HoSend;
+              state_q     <= HoSend;
             end
           end
 
@@ -460,6 +611,9 @@ module sx_search_handover
   `SX_ASSERT(NoResponseWhenIdle, rsp_valid_i |-> state_q == HoWait)
   `SX_ASSERT(StartWhenIdle, start_i |-> state_q == HoIdle)
   `SX_ASSERT(ChipInCode, state_q == HoSend |-> chip_q <= job_i.code_len_m1)
+  `SX_ASSERT(OperandsHeld, adding && !add_last && !abort_i |=> adding && $stable(add_a) && $stable
+                           (add_b) && $stable(add_carry))
+  `SX_ASSERT(RatioBelowSign, state_q == HoRatio && mul_done |-> product[MulA+MulB-1:55] == '0)
   `SX_ASSERT_KNOWN(CommandValidKnown, cmd_valid_o)
   `SX_ASSERT_KNOWN(DoneKnown, done_o)
 

@@ -225,10 +225,12 @@ for ``t`` = 0 to 63 are a constant table in 2^-14, rounded to the nearest
 integer. Each butterfly forms ``t = b * w`` rounded to the nearest 2^-14 and
 writes ``(a + t) >> 1`` and ``(a - t) >> 1``, so the output is the transform
 divided by 128. A stage waits for the previous one to be written back. Every
-RAM word is registered before use and every multiply is split into two half
-products and their sum, so a butterfly takes eight cycles from its first read
-to its last write. The transform with the scan and the two neighbours takes
-1,096 cycles (``search_fft_unit``, longest of 221 transforms).
+RAM word is registered before use and every multiply is split into four
+products of ``b`` with a 4-bit piece of ``w``, which are summed in two
+steps, so a butterfly takes nine cycles from its first read to its last
+write. The scan forms its squares the same way. The transform with the scan
+and the two neighbours takes 1,105 cycles (``search_fft_unit``, longest of
+221 transforms).
 
 A scan then finds the bin ``k`` with the largest ``I^2 + Q^2`` (the lowest
 bin on a tie) and reads its neighbours ``k - 1`` and ``k + 1`` modulo 128.

@@ -32,7 +32,7 @@ module sx_search_fft
   localparam int unsigned Stages = 7;
   localparam int unsigned HalfW = FftWordW / 2;
   localparam int unsigned NormTop = 14;
-  localparam int unsigned Depth = 8;
+  localparam int unsigned Depth = 9;
 
   typedef enum logic [2:0] {
     FftIdle,
@@ -193,13 +193,13 @@ module sx_search_fft
       wr_en   = 1'b1;
       wr_addr = bit_reverse({1'b0, sub_index_i});
       wr_data = {HalfW'(sub_q_i), HalfW'(sub_i_i)};
-    end else if (tag_q[6].valid) begin
-      wr_en   = 1'b1;
-      wr_addr = tag_q[6].addr_a;
-      wr_data = x_word;
     end else if (tag_q[7].valid) begin
       wr_en   = 1'b1;
-      wr_addr = tag_q[7].addr_b;
+      wr_addr = tag_q[7].addr_a;
+      wr_data = x_word;
+    end else if (tag_q[8].valid) begin
+      wr_en   = 1'b1;
+      wr_addr = tag_q[8].addr_b;
       wr_data = y_word;
     end
   end

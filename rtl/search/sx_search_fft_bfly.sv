@@ -1,7 +1,7 @@
 // Butterfly datapath of the fine-frequency FFT. Word a and then word b of a
 // butterfly arrive one cycle apart from the RAM, b is multiplied
-// by the twiddle in two half products per multiply, and the rounded product is
-// added to and taken from a. Both results are halved, and y is held one cycle
+// by the twiddle in four nibble products per multiply, which are joined in two
+// steps, and the rounded product is added to and taken from a. Both results are halved, and y is held one cycle
 // longer so that the write port takes x and then y. In the first stage word a
 // is scaled by the collection shift, and word b comes in as zero.
 
@@ -27,6 +27,8 @@ module sx_search_fft_bfly
   localparam int unsigned TwLowW = FftTwiddleW / 2;
   localparam int unsigned ProdW = FftDataW + FftTwiddleW;
   localparam int unsigned PartW = FftDataW + TwLowW + 1;
+  localparam int unsigned NibbleW = 4;
+  localparam int unsigned QuarterW = FftDataW + NibbleW + 1;
   localparam int unsigned NumParts = 2;
   localparam int unsigned PartRe = 0;
   localparam int unsigned PartIm = 1;
@@ -40,11 +42,23 @@ module sx_search_fft_bfly
     logic signed [PartW-1:0] low;
   } part_t;
 
+  // Nibble products of one multiply, the top nibble of w signed
+  typedef logic signed [3:0][QuarterW-1:0] quarter_t;
+
+  function automatic quarter_t nibble_products(data_t b, twiddle_t w);
+    quarter_t q;
+    q[3] = QuarterW'(b * $signed(w[15:12]));
+    q[2] = QuarterW'(b * $signed({1'b0, w[11:8]}));
+    q[1] = QuarterW'(b * $signed({1'b0, w[7:4]}));
+    q[0] = QuarterW'(b * $signed({1'b0, w[3:0]}));
+    return q;
+  endfunction
+
   // Half products b * w_high and b * w_low, with w = w_high * 2^8 + w_low
-  function automatic part_t half_products(data_t b, twiddle_t w);
+  function automatic part_t half_products(quarter_t q);
     part_t p;
-    p.high = PartW'(b * $signed(w[FftTwiddleW-1:TwLowW]));
-    p.low  = PartW'(b * $signed({1'b0, w[TwLowW-1:0]}));
+    p.high = (PartW'($signed(q[3])) <<< NibbleW) + PartW'($signed(q[2]));
+    p.low  = (PartW'($signed(q[1])) <<< NibbleW) + PartW'($signed(q[0]));
     return p;
   endfunction
 
@@ -106,8 +120,13 @@ module sx_search_fft_bfly
   fft_point_t a2_q;
   fft_point_t a3_q;
   fft_point_t a4_q;
+  fft_point_t a5_q;
   twiddle_t w_re_q;
   twiddle_t w_im_q;
+  quarter_t rr_quarter_q;
+  quarter_t ii_quarter_q;
+  quarter_t ri_quarter_q;
+  quarter_t ir_quarter_q;
   part_t rr_part_q;
   part_t ii_part_q;
   part_t ri_part_q;
@@ -153,39 +172,45 @@ module sx_search_fft_bfly
     end
     t_re_full = (ProdW + 1)'(rr_q) - (ProdW + 1)'(ii_q) + (ProdW + 1)'(1 << (TwFrac - 1));
     t_im_full = (ProdW + 1)'(ri_q) + (ProdW + 1)'(ir_q) + (ProdW + 1)'(1 << (TwFrac - 1));
-    sum_re = (FftDataW + 2)'(a4_q.re) + (FftDataW + 2)'(tr_q);
-    sum_im = (FftDataW + 2)'(a4_q.im) + (FftDataW + 2)'(ti_q);
-    dif_re = (FftDataW + 2)'(a4_q.re) - (FftDataW + 2)'(tr_q);
-    dif_im = (FftDataW + 2)'(a4_q.im) - (FftDataW + 2)'(ti_q);
+    sum_re = (FftDataW + 2)'(a5_q.re) + (FftDataW + 2)'(tr_q);
+    sum_im = (FftDataW + 2)'(a5_q.im) + (FftDataW + 2)'(ti_q);
+    dif_re = (FftDataW + 2)'(a5_q.re) - (FftDataW + 2)'(tr_q);
+    dif_im = (FftDataW + 2)'(a5_q.im) - (FftDataW + 2)'(ti_q);
   end
 
   always_ff @(posedge clk_i) begin
-    a1_q      <= a_in;
-    w_re_q    <= w_re;
-    w_im_q    <= w_im;
+    a1_q         <= a_in;
+    w_re_q       <= w_re;
+    w_im_q       <= w_im;
 
-    a2_q      <= a1_q;
-    rr_part_q <= half_products(b_rep_q[ProductRr], w_re_q);
-    ii_part_q <= half_products(b_rep_q[ProductIi], w_im_q);
-    ri_part_q <= half_products(b_rep_q[ProductRi], w_im_q);
-    ir_part_q <= half_products(b_rep_q[ProductIr], w_re_q);
+    a2_q         <= a1_q;
+    rr_quarter_q <= nibble_products(b_rep_q[ProductRr], w_re_q);
+    ii_quarter_q <= nibble_products(b_rep_q[ProductIi], w_im_q);
+    ri_quarter_q <= nibble_products(b_rep_q[ProductRi], w_im_q);
+    ir_quarter_q <= nibble_products(b_rep_q[ProductIr], w_re_q);
 
-    a3_q      <= a2_q;
-    rr_q      <= join_products(rr_part_q);
-    ii_q      <= join_products(ii_part_q);
-    ri_q      <= join_products(ri_part_q);
-    ir_q      <= join_products(ir_part_q);
+    a3_q         <= a2_q;
+    rr_part_q    <= half_products(rr_quarter_q);
+    ii_part_q    <= half_products(ii_quarter_q);
+    ri_part_q    <= half_products(ri_quarter_q);
+    ir_part_q    <= half_products(ir_quarter_q);
 
-    a4_q      <= a3_q;
-    tr_q      <= (FftDataW + 1)'(t_re_full >>> TwFrac);
-    ti_q      <= (FftDataW + 1)'(t_im_full >>> TwFrac);
+    a4_q         <= a3_q;
+    rr_q         <= join_products(rr_part_q);
+    ii_q         <= join_products(ii_part_q);
+    ri_q         <= join_products(ri_part_q);
+    ir_q         <= join_products(ir_part_q);
 
-    x_q.re    <= FftDataW'(sum_re >>> 1);
-    x_q.im    <= FftDataW'(sum_im >>> 1);
-    y_q.re    <= FftDataW'(dif_re >>> 1);
-    y_q.im    <= FftDataW'(dif_im >>> 1);
+    a5_q         <= a4_q;
+    tr_q         <= (FftDataW + 1)'(t_re_full >>> TwFrac);
+    ti_q         <= (FftDataW + 1)'(t_im_full >>> TwFrac);
 
-    y_hold_q  <= y_q;
+    x_q.re       <= FftDataW'(sum_re >>> 1);
+    x_q.im       <= FftDataW'(sum_im >>> 1);
+    y_q.re       <= FftDataW'(dif_re >>> 1);
+    y_q.im       <= FftDataW'(dif_im >>> 1);
+
+    y_hold_q     <= y_q;
   end
 
   assign x_word_o = pack(x_q);

@@ -24,11 +24,34 @@ module sx_search_fft_scan
 
   localparam int unsigned SqLowW = FftDataW / 2;
   localparam int unsigned SqPartW = 2 * FftDataW - SqLowW + 1;
-  localparam int unsigned ScanDepth = 5;
+  localparam int unsigned NibbleW = 4;
+  localparam int unsigned QuarterW = FftDataW + NibbleW + 2;
+  localparam int unsigned ScanDepth = 6;
+
+  typedef logic signed [FftDataW-1:0] data_t;
+  typedef logic signed [3:0][QuarterW-1:0] quarter_t;
+
+  // Products of v with its fields [17:13], [12:9], [8:4] and [3:0], the top one signed
+  function automatic quarter_t square_products(data_t v);
+    quarter_t q;
+    q[3] = QuarterW'(v * $signed(v[FftDataW-1:SqLowW+NibbleW]));
+    q[2] = QuarterW'(v * $signed({1'b0, v[SqLowW+NibbleW-1:SqLowW]}));
+    q[1] = QuarterW'(v * $signed({1'b0, v[SqLowW-1:NibbleW]}));
+    q[0] = QuarterW'(v * $signed({1'b0, v[NibbleW-1:0]}));
+    return q;
+  endfunction
+
+  // Half product from its upper and lower nibble products
+  function automatic logic signed [SqPartW-1:0] join_pair(logic [QuarterW-1:0] upper,
+                                                          logic [QuarterW-1:0] lower);
+    return (SqPartW'($signed(upper)) <<< NibbleW) + SqPartW'($signed(lower));
+  endfunction
 
   logic [ScanDepth-1:0] scan_valid_q;
   logic [ScanDepth-1:0][FftAddrW-1:0] scan_addr_q;
   logic [ScanDepth-1:0] side_tag_q;
+  quarter_t re_quarter_q;
+  quarter_t im_quarter_q;
   logic signed [SqPartW-1:0] sq_re_high_q;
   logic signed [SqPartW-1:0] sq_re_low_q;
   logic signed [SqPartW-1:0] sq_im_high_q;
@@ -45,12 +68,15 @@ module sx_search_fft_scan
   assign point = point_i;
 
   // Powers
-  // Each square is v * v_high * 2^9 + v * v_low, summed a cycle later.
+  // Each square is v * v_high * 2^9 + v * v_low, and each of the two half
+  // products is joined from two nibble products a cycle before.
   always_ff @(posedge clk_i) begin
-    sq_re_high_q <= SqPartW'(point.re * $signed(point.re[FftDataW-1:SqLowW]));
-    sq_re_low_q <= SqPartW'(point.re * $signed({1'b0, point.re[SqLowW-1:0]}));
-    sq_im_high_q <= SqPartW'(point.im * $signed(point.im[FftDataW-1:SqLowW]));
-    sq_im_low_q <= SqPartW'(point.im * $signed({1'b0, point.im[SqLowW-1:0]}));
+    re_quarter_q <= square_products(point.re);
+    im_quarter_q <= square_products(point.im);
+    sq_re_high_q <= join_pair(re_quarter_q[3], re_quarter_q[2]);
+    sq_re_low_q <= join_pair(re_quarter_q[1], re_quarter_q[0]);
+    sq_im_high_q <= join_pair(im_quarter_q[3], im_quarter_q[2]);
+    sq_im_low_q <= join_pair(im_quarter_q[1], im_quarter_q[0]);
     sq_re_q <= ((2 * FftDataW)'(sq_re_high_q) << SqLowW) + (2 * FftDataW)'(sq_re_low_q);
     sq_im_q <= ((2 * FftDataW)'(sq_im_high_q) << SqLowW) + (2 * FftDataW)'(sq_im_low_q);
     power_q <= FftPowerW'(sq_re_q) + FftPowerW'(sq_im_q);

@@ -122,6 +122,22 @@ module sx_search_refine
     bin_from_middle_q <= signed'({1'b0, peak_bin_i}) - signed'({1'b0, half_bins});
     spacing_q <= job_i.spacing_hz;
   end
+
+  // The cell count and the window's bin offsets come from the job alone, so
+  // they are formed in registers of their own while the grid runs.
+  logic [17:0] phase_count_q;
+  logic [17:0] bin_count_q;
+  logic [17:0] cell_count_q;
+  logic [23:0] low_span_q;
+  logic [23:0] high_span_q;
+
+  always_ff @(posedge clk_i) begin
+    phase_count_q <= 18'(job_i.phases_m1) + 18'd1;
+    bin_count_q   <= 18'(job_i.bins_m1) + 18'd1;
+    cell_count_q  <= phase_count_q * bin_count_q;
+    low_span_q    <= 24'(half_bins) * 24'(job_i.spacing_hz);
+    high_span_q   <= 24'(job_i.bins_m1 - half_bins) * 24'(job_i.spacing_hz);
+  end
   assign side_early = doppler_axis_q ? bin_lower_i : code_early_i;
   assign side_late  = doppler_axis_q ? bin_upper_i : code_late_i;
   assign axis_step  = doppler_axis_q ? job_i.spacing_hz : 16'(job_i.step);
@@ -229,7 +245,7 @@ module sx_search_refine
         unique case (state_q)
           RefIdle: begin
             if (threshold_start_i) begin
-              cells_q <= (18'(job_i.phases_m1) + 18'd1) * (18'(job_i.bins_m1) + 18'd1);
+              cells_q <= cell_count_q;
               state_q <= RefCells;
             end else if (refine_start_i) begin
               refine_q <= refine_i;
@@ -266,8 +282,8 @@ module sx_search_refine
             code_offset_q <= 19'(peak_phase_i) * 19'(job_i.step);
             code_span_q <= 19'(job_i.phases_m1) * 19'(job_i.step);
             bin_offset_q <= 24'(bin_from_middle_q * signed'({1'b0, spacing_q}));
-            bin_low_offset_q <= -(24'(half_bins) * 24'(job_i.spacing_hz));
-            bin_high_offset_q <= 24'(job_i.bins_m1 - half_bins) * 24'(job_i.spacing_hz);
+            bin_low_offset_q <= -low_span_q;
+            bin_high_offset_q <= high_span_q;
             state_q <= RefBounds;
           end
           RefBounds: begin
@@ -382,6 +398,8 @@ module sx_search_refine
   `SX_ASSERT(OneRequestAtATime, threshold_start_i |-> state_q == RefIdle && !refine_start_i)
   `SX_ASSERT(RefineWhenIdle, refine_start_i |-> state_q == RefIdle)
   `SX_ASSERT(PeakBinSettled, state_q == RefWindow |-> $stable(peak_bin_i) && $stable(half_bins))
+  `SX_ASSERT(JobSettledForCells, threshold_start_i |-> $stable(job_i) && $past($stable(job_i)))
+  `SX_ASSERT(JobSettledForWindow, state_q == RefWindow |-> $stable(job_i))
   `SX_ASSERT(OffsetWithinStep, state_q == RefApply |-> offset_q <= full_step_q)
   `SX_ASSERT(CodeInWindow,
              refine_done_q |-> code_phase_q >= code_low_q && code_phase_q <= code_high_q)

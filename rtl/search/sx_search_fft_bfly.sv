@@ -1,9 +1,10 @@
 // Butterfly datapath of the fine-frequency FFT. Word a and then word b of a
-// butterfly arrive one cycle apart from the RAM, b is multiplied
-// by the twiddle in four nibble products per multiply, which are joined in two
-// steps, and the rounded product is added to and taken from a. Both results are halved, and y is held one cycle
-// longer so that the write port takes x and then y. In the first stage word a
-// is scaled by the collection shift, and word b comes in as zero.
+// butterfly arrive one cycle apart from the RAM, b is multiplied by the
+// twiddle in four nibble products per multiply, which are joined in two steps,
+// and the rounded product is added to and taken from a. Both results are
+// halved, and y is held one cycle longer so that the write port takes x and
+// then y. In the first stage word a is scaled by the collection shift, and
+// word b comes in as zero.
 
 `include "sx_assert.svh"
 

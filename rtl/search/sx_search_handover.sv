@@ -123,7 +123,7 @@ module sx_search_handover
   logic [CarrFreqW-1:0] carrier_ones;
   logic [MulA-1:0] elapsed_ones;
 
-  // Two-cycle adder
+  // Three-cycle adder
   logic adding;
   logic [1:0] add_step_q;
   logic add_last;

@@ -100,7 +100,9 @@ cycles at dispatch. A maximal job (41 bins, 2,048 phases, 8 sums, step 255,
 fine frequency and a capture) has ``P = 98,005`` and costs 128,582,560 +
 294,265 + 83,140 + 200 + 4,583,040 = 133,543,205 cycles (233 ms). A
 client's quantum is its weight times 133,543,205, with a weight of zero taken
-as one, so every quantum covers a maximal job.
+as one, so every quantum covers a maximal job. The product is formed in
+three register stages, so a new weight takes effect three cycles after it
+is written.
 
 The datapath tells the round robin when each grid pass, the refinement and
 the fine pass start. At the job's end the client gets back the price of every
@@ -172,7 +174,10 @@ six jobs for every five of client 0's and both use the same number of cycles.
 
 The deficits are 36 bits wide and never leave ``[-133,543,205, 255 *
 133,543,205]``. Every update is one add of 36 bits in its own cycle: the
-charge, the refund, the pay-off and the quantum never meet.
+charge, the refund, the pay-off and the quantum never meet. The adds are
+carry-select adders of three 12-bit blocks, so an add and the credit test
+after it fit in the cycle, and a pick always reads deficits that no update
+of the same cycle is still changing.
 
 Snapshot tags
 -------------
@@ -220,10 +225,12 @@ for ``t`` = 0 to 63 are a constant table in 2^-14, rounded to the nearest
 integer. Each butterfly forms ``t = b * w`` rounded to the nearest 2^-14 and
 writes ``(a + t) >> 1`` and ``(a - t) >> 1``, so the output is the transform
 divided by 128. A stage waits for the previous one to be written back. Every
-RAM word is registered before use and every multiply is split into two half
-products and their sum, so a butterfly takes eight cycles from its first read
-to its last write. The transform with the scan and the two neighbours takes
-1,096 cycles (``search_fft_unit``, longest of 221 transforms).
+RAM word is registered before use and every multiply is split into four
+products of ``b`` with a 4-bit piece of ``w``, which are summed in two
+steps, so a butterfly takes nine cycles from its first read to its last
+write. The scan forms its squares the same way. The transform with the scan
+and the two neighbours takes 1,105 cycles (``search_fft_unit``, longest of
+221 transforms).
 
 A scan then finds the bin ``k`` with the largest ``I^2 + Q^2`` (the lowest
 bin on a tie) and reads its neighbours ``k - 1`` and ``k + 1`` modulo 128.
@@ -249,7 +256,7 @@ any) has finished. We first project the estimate, then issue the commands.
 
 The start block is ``B = floor(count / 256) + 16``, read when the hand-over
 begins. Sixteen blocks (4,096 samples, about 100 us) cover the projection
-(about 200 cycles) and the commands with a wide margin. If the enable lands
+(under 400 cycles) and the commands with a wide margin. If the enable lands
 late anyway, the engine advances the channel across the missed blocks as a
 span, so the phase stays right and only the first epoch is invalid.
 
@@ -275,8 +282,9 @@ The datapath reports ``code_phase`` so that a code period starts at raw sample
 ``snap_start + 4 * code_phase / 256``. The initial chip is ``X >> 32`` and the
 initial fraction ``X mod 2^32``. The secondary index and the carrier phase are
 unknown and written as zero. The products use one shift-and-add multiplier
-(48 by 32 bits, one bit per cycle) and the modulo uses an iterative divider
-(68 by 47 bits).
+(48 by 32 bits, one bit every two cycles) and the modulo uses an iterative
+divider (68 by 47 bits). Every sum, difference and magnitude goes through one
+50-bit adder that takes three cycles, 17 bits at a time.
 
 The commands go out one at a time on lane 2, each waiting for its response.
 They carry ``src = SrcSearch``, the job's client, the global channel and the

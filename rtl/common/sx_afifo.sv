@@ -135,4 +135,66 @@ module sx_afifo #(
                  rd_clk_i, rd_rst_ni)
   `SX_ASSERT_KNOWN_CLK(RdValidKnown, rd_valid_o, rd_clk_i, rd_rst_ni)
 
+  // Pointers after the synchronizers
+  // A copy can jump several steps when its source clock is the faster one,
+  // so we check one bit per step it covered, not one bit per edge.
+  function automatic logic [PtrWidth-1:0] steps(logic [PtrWidth-1:0] gray,
+                                                logic [PtrWidth-1:0] last_gray);
+    return gray_to_bin(gray) - gray_to_bin(last_gray);
+  endfunction
+
+  function automatic logic [PtrWidth-1:0] ones(logic [PtrWidth-1:0] value);
+    logic [PtrWidth-1:0] count;
+    count = '0;
+    for (int i = 0; i < PtrWidth; i++) begin
+      count = count + PtrWidth'(value[i]);
+    end
+    return count;
+  endfunction
+
+  `SX_ASSERT_CLK(RdCopyOneBitPerStep, ones(rd_gray_in_wr ^ $past(rd_gray_in_wr)) <= steps(
+                 rd_gray_in_wr, $past(rd_gray_in_wr)), wr_clk_i, wr_rst_ni)
+  `SX_ASSERT_CLK(RdCopyTrails, steps(rd_gray_q, rd_gray_in_wr) <= PtrWidth'(Depth), wr_clk_i,
+                 wr_rst_ni)
+  `SX_ASSERT_CLK(WrCopyOneBitPerStep, ones(wr_gray_in_rd ^ $past(wr_gray_in_rd)) <= steps(
+                 wr_gray_in_rd, $past(wr_gray_in_rd)), rd_clk_i, rd_rst_ni)
+  `SX_ASSERT_CLK(WrCopyTrails, steps(wr_gray_q, wr_gray_in_rd) <= PtrWidth'(Depth), rd_clk_i,
+                 rd_rst_ni)
+
+`ifdef SX_ASSERTIONS_ON
+  // Entry order
+  // Every slot keeps the number of the push that last wrote it, and the head
+  // must carry the number of the next pop, so a lost, repeated or overwritten
+  // entry fails.
+  logic [31:0] pushed_q;
+  logic [31:0] popped_q;
+  logic [31:0] slot_push_q[Depth];
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      pushed_q <= '0;
+    end else if (wr_push) begin
+      pushed_q <= pushed_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge wr_clk_i) begin
+    if (wr_push) begin
+      slot_push_q[wr_bin_q[AddrWidth-1:0]] <= pushed_q;
+    end
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      popped_q <= '0;
+    end else if (rd_pop) begin
+      popped_q <= popped_q + 1'b1;
+    end
+  end
+
+  `SX_ASSERT_CLK(RdHeadInOrder, rd_valid_o |-> slot_push_q[rd_bin_q[AddrWidth-1:0]] == popped_q,
+                 rd_clk_i, rd_rst_ni)
+  `SX_ASSERT_CLK(RdNoPopBeyondPushes, rd_valid_o |-> popped_q != pushed_q, rd_clk_i, rd_rst_ni)
+`endif
+
 endmodule

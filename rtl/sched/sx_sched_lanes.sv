@@ -132,6 +132,59 @@ module sx_sched_lanes
     `SX_ASSERT(CmdSource, cmd_valid_i[s] |-> cmd_i[s].src == cmd_src_e'(s))
   end
 
+`ifdef SX_ASSERTIONS_ON
+  // Service bound and arrival order
+  // Two older commands can be ahead of a held one and round robin lets every
+  // other lane pass it once, so four takes bound the wait.
+  localparam int unsigned MaxTakes = 4;
+
+  logic [NumSources-1:0][2:0] take_wait_q;
+  logic [31:0] arrival_q;
+  logic [NumSources-1:0][31:0] arrival;
+  logic [NumSources-1:0][31:0] stamp_q;
+
+  always_comb begin
+    logic [31:0] next;
+    next = arrival_q;
+    for (int s = 0; s < NumSources; s++) begin
+      arrival[s] = next;
+      next = next + 32'(accept[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_wait_q <= '0;
+      arrival_q   <= '0;
+      stamp_q     <= '0;
+    end else begin
+      arrival_q <= arrival[NumSources-1] + 32'(accept[NumSources-1]);
+      for (int s = 0; s < NumSources; s++) begin
+        if (!lane_valid_q[s] || grant[s]) begin
+          take_wait_q[s] <= '0;
+        end else if (take_i) begin
+          take_wait_q[s] <= take_wait_q[s] + 1'b1;
+        end
+        if (accept[s]) begin
+          stamp_q[s] <= arrival[s];
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumSources; s++) begin : gen_service_checks
+    `SX_ASSERT(LaneServedInTime, take_wait_q[s] < 3'(MaxTakes))
+    for (genvar t = 0; t < NumSources; t++) begin : gen_order
+      if (t != s) begin : gen_pair
+        `SX_ASSERT(NoPassingSameChannel,
+                   grant[s] && lane_valid_q[t] && lane_cmd_q[t].chan == lane_cmd_q[s].chan |->
+                   stamp_q[s] < stamp_q[t])
+      end
+    end
+  end
+`endif
+
+  `SX_ASSERT(HeldCommandEligible, lane_valid_q != '0 |-> any_o)
   `SX_ASSERT(OneGrant, $onehot0(grant))
   `SX_ASSERT(TakeOnlyEligible, take_i |-> any_o && eligible[grant_lane])
   `SX_ASSERT_KNOWN(ReadyKnown, cmd_ready_o)

@@ -268,6 +268,29 @@ module sx_sched_budget
   `SX_ASSERT(DecimatedDisableNotPlanning,
              disable_commit_i && decim_q[chan_i] |-> !planning_o[owner_i])
   `SX_ASSERT(MoveNotDisabled, !(move[0] && balance_abort[0]) && !(move[1] && balance_abort[1]))
+
+`ifdef SX_ASSERTIONS_ON
+  // Charge of the enabled channels
+  // A client's cost is what its enabled channels cost plus its held charge,
+  // so no sequence of commits and moves can leak or lose a quarter unit.
+  logic [NumClients-1:0][SumW-1:0] charged;
+
+  always_comb begin
+    logic client;
+    charged = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      client = {1'b0, ChanW'(c)} >= chan_split_i;
+      if (enabled_q[c]) begin
+        charged[client] = charged[client] + SumW'(charge_of(decim_q[c]));
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumClients; k++) begin : gen_cost_checks
+    `SX_ASSERT(CostMatchesChannels, SumW'(cost_q[k]) == charged[k] + SumW'(held_q[k]))
+  end
+`endif
+
   `SX_ASSERT(TotalMatchesCosts, total_q == SumW'(cost_q[0]) + SumW'(cost_q[1]))
   `SX_ASSERT(TotalWithinBudget, total_q <= SumW'(TotalQuarters))
   `SX_ASSERT(MovesStayInClient0, move[0] |-> {1'b0, move_chan[0]} < chan_split_i)

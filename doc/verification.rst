@@ -712,15 +712,129 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on every ``dv/formal/<name>/<name>.sby`` and
-fails unless each proof ends in a pass. ``fifo`` proves, by k-induction and
-so for every depth of trace, that ``sx_fifo`` at a depth of three loses,
-duplicates and reorders nothing and that its count matches its contents.
-The ordering checker ``sx_fifo_order_check`` watches one push chosen by the
-solver and requires that exactly that entry leaves at the matching pop. The
-same checker, with its properties written as concurrent assertions, runs in
-the ``fifo`` testbench on every ``2^(w+1)``-th push of each configuration.
-The harness adds induction invariants that tie the pointers to the push and
-pop counts.
+fails unless each proof ends in a pass. A bounded or undecided result, a
+counterexample, a crash or the 20-minute timeout all count as failures. Each
+harness drives the design from free inputs, asserts one reset in its first
+steps and none after it, and writes its properties as immediate assertions,
+because ``read_slang`` takes no longer concurrent properties. The same
+properties run as concurrent assertions in the RTL (or in a checker), so
+every Verilator simulation checks them as well. Each harness also asserts
+induction invariants that tie the design's registers to the harness's own
+counters. They are proved with the rest and are listed with each proof.
+
+==========  ==================  ===========  ============  =========  ==========
+proof       design              mode         engine        wall time  sby's CPU
+==========  ==================  ===========  ============  =========  ==========
+``fifo``    ``sx_fifo``         prove, k=12  smtbmc yices  4 s        under 1 s
+``afifo``   ``sx_afifo``        prove, k=20  smtbmc yices  15 s       3 s
+``budget``  ``sx_sched_cmd``    prove, k=3   smtbmc yices  305 s      32 s
+``lanes``   ``sx_sched_lanes``  prove        abc pdr       19 s       2 s
+==========  ==================  ===========  ============  =========  ==========
+
+All four are unbounded proofs, and ``k`` is the induction length. The times
+come from one ``make formal`` run while the machine's load average was about
+50 on 8 cores, with the process time that sby reports beside the wall time.
+Run alone on a less loaded machine, ``budget`` took 41 s.
+
+``fifo`` proves that ``sx_fifo`` at a depth of three loses, duplicates and
+reorders nothing and that its count matches its contents. The ordering
+checker ``sx_fifo_order_check`` watches one push chosen by the solver and
+requires that exactly that entry leaves at the matching pop. The same
+checker, with its properties written as concurrent assertions, runs in the
+``fifo`` testbench on every ``2^(w+1)``-th push of each configuration.
+
+``afifo`` takes ``sx_afifo`` at a depth of four and a width of three bits
+with ``multiclock on``. Each flop samples on its own clock, and the solver
+chooses the edges of both clocks in every step, so every ratio and phase of
+the two clocks is covered, including bursts of one clock between two edges
+of the other. The synchronizers are modelled without metastability. The
+harness counts pushes on the write clock and pops on the read clock, and the
+solver picks one push number to watch. The proof shows that:
+
+* The pop with the watched number returns the watched data, so no entry is
+  lost, repeated or reordered.
+* The read side never offers an entry that was not written, and the write
+  side never accepts one while the FIFO holds four.
+* Each pointer moves by at most one step per edge of its own clock and then
+  flips exactly one Gray bit.
+* The copy of each pointer after its synchronizer flips at most one bit per
+  step it has moved since the previous edge of its clock, trails its source
+  by at most four steps and never runs ahead of it.
+
+Note that a synchronized copy can move several steps in one edge when its
+source clock is the faster one, so one bit per edge does not hold there. In
+the ingest the read clock is the faster one, so the copy of the write
+pointer moves one step at a time. The RTL carries the same checks as
+``RdCopyOneBitPerStep``, ``WrCopyOneBitPerStep``, ``RdCopyTrails``,
+``WrCopyTrails``, ``RdHeadInOrder`` and ``RdNoPopBeyondPushes`` beside the
+existing pointer checks. The order check there stamps each slot with the
+number of the push that wrote it.
+
+``budget`` proves admission on the executor ``sx_sched_cmd`` with its lanes,
+its ``sx_sched_budget`` and both rebalancers, at the full 128 channels.
+Commands, context words, limit results, rounds, short visits, writebacks and
+the in-engine mask are free. The partition is free until the lock and fixed
+after it, and the quotas are not limited to 376 together, so the total check
+is proved on its own rather than through the port's lock check. The proof
+shows that each client's cost never exceeds its quota and that the total,
+and the sum of the two costs, never exceeds 376 quarter units. The induction
+needs the fact that a client's cost equals the cost of its enabled channels
+plus its held charge, which is also proved, and runs in every simulation as
+``CostMatchesChannels`` in ``sx_sched_budget``. The quota checks run as
+``Client0WithinQuota`` and ``Client1WithinQuota`` in ``sx_sched_cmd`` and
+the total as ``TotalWithinBudget``.
+
+To keep the proof under a minute, commands name only channels 0 to 3, and
+the harness proves that no other channel is ever enabled. The channel split
+is free, so those four channels can belong to either client in any mix. The
+full-size proof with commands to all 128 channels passed its base case but
+had not finished its induction step after 11 minutes with yices or 17 with
+bitwuzla, so it is not part of ``make formal``.
+
+``lanes`` proves, on ``sx_sched_lanes`` with the executor's take free, that:
+
+* A command held in a lane is granted at the latest on the fourth take after
+  it was accepted, and a command waiting in front of a full lane is accepted
+  within the same four takes.
+* Some lane is eligible whenever a lane holds a command, so the executor is
+  never offered nothing while commands wait.
+* A grant never passes an older held command to the same channel, where
+  commands accepted in one cycle count as host, then loop, then search.
+
+The bound follows from the round robin. When a command is accepted, at most
+two older commands are held, and both must be granted before it only when
+they name its channel. Each grant moves the pointer to the granted lane, so
+after the older commands have gone the other lanes can pass it once each.
+With the executor taking a command in every cycle in which one is eligible,
+four takes are four cycles. The solver finds a trace in which three takes
+are not enough, so the bound is tight. The checks run in simulation as
+``LaneServedInTime``, ``HeldCommandEligible`` and ``NoPassingSameChannel``.
+
+We checked that every proof can fail by planting a fault in a copy of the
+RTL and running the proof on it. Each fault below ended in a failed or
+undecided proof, which ``make formal`` reports as a failure.
+
+=========  ==========================================================  =================
+proof      planted fault                                               result
+=========  ==========================================================  =================
+afifo      binary write pointer sent across instead of Gray            counterexample
+afifo      full compare with the top pointer bit only                  counterexample
+afifo      empty flag computed from the read pointer before its step  counterexample
+afifo      read data taken from the next slot                          counterexample
+budget     quota check passes four quarter units over the quota        induction fails
+budget     total check passes four quarter units over 376              induction fails
+budget     held charge never released from the cost                    induction fails
+budget     decimated disable releases its charge and holds it as well  induction fails
+lanes      round-robin pointer never advances                          counterexample
+lanes      same-channel blocking removed                               counterexample
+lanes      lanes filled in one cycle aged search first                 counterexample
+lanes      service bound lowered to three takes                        counterexample
+=========  ==========================================================  =================
+
+The budget faults need an enable of about twenty cycles before they show, so
+the three-step induction reports them as undecided. A bounded run of 26
+steps found the over-quota enable of the first fault as a real trace at step
+22.
 
 Gate-level simulation
 ---------------------

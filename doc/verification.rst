@@ -722,19 +722,20 @@ every Verilator simulation checks them as well. Each harness also asserts
 induction invariants that tie the design's registers to the harness's own
 counters. They are proved with the rest and are listed with each proof.
 
-==========  ==================  ===========  ============  =========  ==========
-proof       design              mode         engine        wall time  sby's CPU
-==========  ==================  ===========  ============  =========  ==========
-``fifo``    ``sx_fifo``         prove, k=12  smtbmc yices  4 s        under 1 s
+==========  ==================  ===========  ============  =========  ========
+proof       design              mode         engine        wall time  CPU time
+==========  ==================  ===========  ============  =========  ========
+``fifo``    ``sx_fifo``         prove, k=12  smtbmc yices  4 s        1 s
 ``afifo``   ``sx_afifo``        prove, k=20  smtbmc yices  15 s       3 s
-``budget``  ``sx_sched_cmd``    prove, k=3   smtbmc yices  305 s      32 s
+``budget``  ``sx_sched_cmd``    prove, k=3   smtbmc yices  305 s      34 s
 ``lanes``   ``sx_sched_lanes``  prove        abc pdr       19 s       2 s
-==========  ==================  ===========  ============  =========  ==========
+==========  ==================  ===========  ============  =========  ========
 
-All four are unbounded proofs, and ``k`` is the induction length. The times
-come from one ``make formal`` run while the machine's load average was about
-50 on 8 cores, with the process time that sby reports beside the wall time.
-Run alone on a less loaded machine, ``budget`` took 41 s.
+All four are unbounded proofs, and ``k`` is the induction length. The wall
+times come from one ``make formal`` run while the machine's load average was
+about 50 on 8 cores. The CPU times are the user times of sby and its solvers
+from a second run of each proof under ``/usr/bin/time``, and each proof runs
+on one core.
 
 ``fifo`` proves that ``sx_fifo`` at a depth of three loses, duplicates and
 reorders nothing and that its count matches its contents. The ordering

@@ -9,7 +9,7 @@ release 1.0 were reviewed the same way, together with four changes made
 during design (the tick issued when its block is next to be posted, tick
 records entering only an empty record FIFO, the delay-line fill in the search
 job cost, and two coherent-sum entries per channel), and that review added 24
-to 31. The table keeps each fault, the fix now in the design and the test
+to 31. A review of the record path at two records per visit added 32 to 36. The table keeps each fault, the fix now in the design and the test
 that covers it. A run marked *not yet run* has not been made.
 
 .. list-table::
@@ -204,9 +204,10 @@ that covers it. A run marked *not yet run* has not been made.
        one pool of 16 credits its bursts hold most of them, and a peak round
        of client 0 drops about 34 of 60 records.
      - serious
-     - Sixteen credits per client with one AWID each, and round robin only
-       among clients that hold a free credit. The interconnect must not stall
-       the shared W channel for one client's target.
+     - Credits per client with one AWID each (16 then, 40 since finding
+       35), and round robin only among clients that hold a free credit. The
+       interconnect must not stall the shared W channel for one client's
+       target.
      - ``port_unit`` (slow client 1 beside client 0 at peak load) and
        ``sys_slow_client``.
    * - 17
@@ -332,13 +333,13 @@ that covers it. A run marked *not yet run* has not been made.
      - Each client has a queue of two dumps, and its records move into its
        own FIFO in arrival order, so dumps are taken at the engine's tightest
        spacing whatever their record count. The budget counts two records per
-       such dump. The 16 credits sustain that at 500-cycle responses for 16
-       such dumps of a client in a round, not for a whole round.
+       such dump. With 16 credits that held for 16 such dumps of a client
+       in a round, and findings 32 to 36 carry a whole round of them.
      - ``port_unit`` (two-record dumps of both clients at the tightest
-       spacing, 500-cycle responses, every record in order) and
+       spacing, 500-cycle responses, every record in order),
        ``sys_rec_pace`` (N = 4 pilots with short visits at 94 units, no dump
-       lost). ``sys_rec_pace_all``, with every channel an N = 4 pilot, drops
-       records and is a known issue.
+       lost) and ``sys_rec_pace_all`` (every channel an N = 4 pilot, no
+       record dropped).
    * - 30
      - The lost-interval flag of a channel survives a disable, and a quick
        re-enable finds the old waiting interval and counts a loss that did
@@ -355,3 +356,58 @@ that covers it. A run marked *not yet run* has not been made.
      - ``make pnr`` at both corners. The run of ``sx_sched`` stopped in
        clock tree synthesis, where hold repair at the fast corner ran out of
        buffers on paths from the unit's inputs (see the README).
+   * - 32
+     - With more credits the two clients can ask more of the manager than it
+       gives at about 12 cycles per burst. Client 0's 56-record tick batch
+       lands while client 1's 38 pilots dump (76 records in 1,292 cycles), so
+       client 1 misses its latency at weights 1:1 and drops records at 2:1,
+       and one client's tick changes the other's records.
+     - serious
+     - The next burst's address goes out while the current beats do, so
+       bursts follow each other every eight cycles. Records of the engine,
+       the loop, the search and events go ahead of tick records of either
+       client, and the weighted share applies within a class.
+     - ``sys_rec_pilot_ticks_w11``, ``sys_rec_pilot_ticks_w31`` and
+       ``sys_rec_pilot_ticks_w13`` (every channel an N = 4 pilot, both
+       clients' ticks in the dumping round, 500-cycle responses, no drop,
+       latency at the last write beat) and ``port_unit`` (dumps ahead of a
+       tick record).
+   * - 33
+     - An interconnect that accepts fewer writes than the credits holds the
+       manager on an address it cannot withdraw, for a whole response latency
+       of the slow client, and the other client's FIFO overflows.
+     - serious
+     - The interconnect must accept both clients' credits with their data,
+       and a ring sits in one target. :doc:`interface` gives the latency
+       that a credit count covers. The count is a package parameter.
+     - The budget in :doc:`interface`, ``sys_slow_client`` (client 1 holds
+       all 40 credits at a 2,000-cycle response, client 0 drops nothing) and
+       ``sys_rec_halt_restart`` (an error with every credit outstanding,
+       nothing committed after it, the lost slots rewritten after the
+       restart).
+   * - 34
+     - A ring of 16 or 32 records caps the bursts in flight at its free
+       slots, so the extra credits do nothing there and records still drop.
+     - serious
+     - The budget holds for rings of at least the credits plus the interrupt
+       threshold plus the software's read slack. A smaller ring works and
+       counts its drops.
+     - ``sys_rec_ring16`` and ``sys_rec_ring32`` (pilot load, full judged on
+       the issue pointer, every drop counted and gap-flagged).
+   * - 35
+     - One client owns 90 N = 4 pilots with tracking records on. Raw dumps
+       and tracking records need about 36 credits per 513 cycles, so 32 would
+       leave about 13 records queued at the round's end.
+     - serious
+     - At least 40 credits per client, budgeted with tracking and event
+       records included.
+     - ``sys_rec_pilot90_trk`` (no drop, latency met).
+   * - 36
+     - Each response held its client's next take for two cycles, so 32
+       responses back to back idled that client for 34 cycles.
+     - minor
+     - An OKAY response moves only the write pointer, which the take does not
+       read, so it holds no take back.
+     - ``port_unit`` (a sustained run of two-record dumps of one client and
+       then of both, bursts every eight cycles while credits last) and
+       ``sys_rec_pace_all``.

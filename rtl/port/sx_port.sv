@@ -197,6 +197,7 @@ module sx_port
   logic [NumClients-1:0] halt_clear;
   logic [NumClients-1:0][RingPtrW-1:0] wrptr;
   logic [NumClients-1:0] halted;
+  logic [NumClients-1:0] idle;
   logic [NumClients-1:0][RingPtrW-1:0] drops;
   logic [NumClients-1:0][IrqW-1:0] cause;
   logic [NumClients-1:0] srch_req;
@@ -253,6 +254,7 @@ module sx_port
         .halt_clear_o    (halt_clear[c]),
         .wrptr_i         (wrptr[c]),
         .halted_i        (halted[c]),
+        .idle_i          (idle[c]),
         .drops_i         (drops[c]),
         .srch_valid_o    (srch_req[c]),
         .srch_ready_i    (srch_grant[c]),
@@ -356,6 +358,8 @@ module sx_port
   // Records
   logic [NumClients-1:0] accept;
   logic [NumClients-1:0] head_valid;
+  logic [NumClients-1:0] head_tick;
+  logic [NumClients-1:0] head_take;
   logic [NumClients-1:0] head_read;
   logic [BeatW-1:0] head_beat;
   logic [NumClients-1:0][AxiDataW-1:0] head_rdata;
@@ -385,6 +389,8 @@ module sx_port
       .tick_i      (tick_rec),
       .accept_i    (accept),
       .head_valid_o(head_valid),
+      .head_tick_o (head_tick),
+      .head_take_i (head_take),
       .rd_en_i     (head_read),
       .rd_beat_i   (head_beat),
       .rd_data_o   (head_rdata),
@@ -403,6 +409,8 @@ module sx_port
       .halt_clear_i   (halt_clear),
       .weight_i       (part_q.bus_weight),
       .head_valid_i   (head_valid),
+      .head_tick_i    (head_tick),
+      .head_take_o    (head_take),
       .rd_en_o        (head_read),
       .rd_beat_o      (head_beat),
       .rd_data_i      (head_rdata),
@@ -412,6 +420,7 @@ module sx_port
       .lost_o         (lost),
       .wrptr_o        (wrptr),
       .halted_o       (halted),
+      .idle_o         (idle),
       .halt_irq_o     (halt_irq),
       .threshold_irq_o(threshold_irq),
       .m_awvalid_o    (m_awvalid_o),

@@ -1,10 +1,10 @@
 // AXI4 write manager for the record rings. The record at each FIFO head is
-// either dropped (ring off, halted or full) or written as one 64-byte burst,
-// and the clients share the bursts by weighted round robin among those that
-// hold a free credit. Each client keeps up to 16 bursts outstanding under its
-// own AWID, so its responses return in order and its write pointer advances
-// on each OKAY. An error halts the ring, and the responses still outstanding
-// then advance nothing.
+// either dropped (ring off, halted or full) or taken for one 64-byte burst.
+// Engine-side records go ahead of tick records, and within a class the
+// clients that hold a free credit share the bursts by weighted round robin.
+// The next burst's address goes out while the current beats do, so bursts
+// follow each other every eight cycles, and the responses of one client
+// return in order under its own AWID.
 
 `include "sx_assert.svh"
 
@@ -21,6 +21,8 @@ module sx_port_axi
     input logic      [NumClients-1:0][WeightW-1:0] weight_i,
 
     input  logic [NumClients-1:0]               head_valid_i,
+    input  logic [NumClients-1:0]               head_tick_i,
+    output logic [NumClients-1:0]               head_take_o,
     output logic [NumClients-1:0]               rd_en_o,
     output logic [     BeatW-1:0]               rd_beat_o,
     input  logic [NumClients-1:0][AxiDataW-1:0] rd_data_i,
@@ -31,6 +33,7 @@ module sx_port_axi
     output logic [NumClients-1:0]               lost_o,
     output logic [NumClients-1:0][RingPtrW-1:0] wrptr_o,
     output logic [NumClients-1:0]               halted_o,
+    output logic [NumClients-1:0]               idle_o,
     output logic [NumClients-1:0]               halt_irq_o,
     output logic [NumClients-1:0]               threshold_irq_o,
 
@@ -63,6 +66,12 @@ module sx_port_axi
   localparam logic [CreditW-1:0] AllCredits = CreditW'(MaxOutstanding);
   localparam int unsigned BeatBufferDepth = 4;
   localparam int unsigned BeatCountW = $clog2(BeatBufferDepth + 1);
+  localparam int unsigned OrderDepth = 2;
+  localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
+  localparam logic [OrderCountW-1:0] OrderFull = OrderCountW'(OrderDepth);
+  localparam int unsigned AheadW = $clog2(OrderDepth + 2);
+
+  `SX_ASSERT_STATIC(OrderOfTwo, OrderDepth == 2)
 
   function automatic logic [RingPtrW-1:0] low_mask(logic [RingSizeW-1:0] size);
     return ~({RingPtrW{1'b1}} << size);
@@ -83,7 +92,9 @@ module sx_port_axi
   logic [NumClients-1:0] full_q;
   logic [NumClients-1:0] above_threshold_q;
   logic [NumClients-1:0][SettleCycles-1:0] stale_q;
+  logic [NumClients-1:0][SettleCycles-1:0] level_stale_q;
   logic [NumClients-1:0] settled;
+  logic [NumClients-1:0] level_settled;
 
   // Response channel
   logic bready_q;
@@ -131,27 +142,56 @@ module sx_port_axi
     end
   end
 
-  // Take or drop the record at each FIFO head
-  logic busy_q;
-  logic active_q;
-  logic [NumClients-1:0] eligible;
+  // Bursts taken and not yet fetched, in the order of their addresses. Each
+  // entry names the client and whether its first beat carries the gap flag.
+  typedef struct packed {
+    logic client;
+    logic gap;
+  } order_t;
+
+  order_t [OrderDepth-1:0] order_q;
+  logic [OrderCountW-1:0] order_count_q;
+  logic order_slot;
+  logic [NumClients-1:0] queued;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      queued[c] = 1'b0;
+      for (int k = 0; k < OrderDepth; k++) begin
+        if (OrderCountW'(k) < order_count_q && order_q[k].client == c[0]) begin
+          queued[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Take or drop the record at each FIFO head. A record is dropped only when
+  // no burst of its client waits to be fetched, because slots are freed in
+  // order.
+  logic awvalid_q;
+  logic path_free;
+  logic [NumClients-1:0] waiting;
   logic [NumClients-1:0] ring_ok;
   logic [NumClients-1:0] candidate;
   logic [NumClients-1:0] drop_take;
+
+  assign path_free = !awvalid_q && order_count_q != OrderFull;
 
   // A burst is never granted in the cycle of an error response or in the
   // cycle it takes effect, so no burst leaves after the one that failed.
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      settled[c]   = stale_q[c] == '0;
-      eligible[c]  = head_valid_i[c] && settled[c] && !(busy_q && active_q == c[0]);
-      ring_ok[c]   = ring_i[c].enable && !halted_q[c] && !full_q[c] && !error_halt[c];
-      candidate[c] = eligible[c] && ring_ok[c] && outstanding_q[c] != AllCredits;
-      drop_take[c] = eligible[c] && !ring_ok[c];
+      settled[c] = stale_q[c] == '0;
+      level_settled[c] = level_stale_q[c] == '0;
+      waiting[c] = head_valid_i[c] && settled[c];
+      ring_ok[c] = ring_i[c].enable && !halted_q[c] && !full_q[c] && !error_halt[c];
+      candidate[c] = waiting[c] && ring_ok[c] && outstanding_q[c] != AllCredits;
+      drop_take[c] = waiting[c] && !ring_ok[c] && !queued[c];
     end
   end
 
-  // Weighted round robin among clients with a record and a free credit
+  // Weighted round robin among clients with a record and a free credit, over
+  // the engine-side records first and the tick records when none waits
   typedef struct packed {
     logic valid;
     logic client;
@@ -159,12 +199,19 @@ module sx_port_axi
     logic [WeightW-1:0] used;
   } arb_t;
 
-  function automatic arb_t arbitrate(logic [NumClients-1:0] ready, logic turn,
+  function automatic arb_t arbitrate(logic [NumClients-1:0] candidates,
+                                     logic [NumClients-1:0] tick_only, logic turn,
                                      logic [WeightW-1:0] used,
                                      logic [NumClients-1:0][WeightW-1:0] weight);
     arb_t result;
+    logic [NumClients-1:0] ready;
     logic [WeightW-1:0] weight_granted;
     logic [WeightW-1:0] used_next;
+
+    ready = candidates & ~tick_only;
+    if (ready == '0) begin
+      ready = candidates;
+    end
 
     result = '{valid: 1'b0, client: turn, turn: turn, used: used};
     if (ready[turn]) begin
@@ -193,16 +240,19 @@ module sx_port_axi
   logic grant_valid;
   logic grant_client;
   logic [NumClients-1:0] granted;
+  logic [NumClients-1:0] offered;
   arb_t [NumClients:0] arb_choice;
   arb_t arb;
+
+  assign offered = path_free ? candidate : '0;
 
   // The response arrives late in the cycle, so we arbitrate once without an
   // error and once for an error of each client, and let it pick the result.
   always_comb begin
-    arb_choice[NumClients] = arbitrate(busy_q ? '0 : candidate, turn_q, used_q, weight_i);
+    arb_choice[NumClients] = arbitrate(offered, head_tick_i, turn_q, used_q, weight_i);
     for (int c = 0; c < NumClients; c++) begin
       arb_choice[c] =
-          arbitrate(busy_q ? '0 : candidate & ~(NumClients'(1) << c), turn_q, used_q, weight_i);
+          arbitrate(offered & ~(NumClients'(1) << c), head_tick_i, turn_q, used_q, weight_i);
     end
 
     arb = arb_choice[NumClients];
@@ -222,25 +272,30 @@ module sx_port_axi
   end
 
   // Beat fetch from the FIFO into a small buffer ahead of the W channel
-  logic fetching_q;
   logic [BeatW-1:0] fetch_beat_q;
   logic fetch_valid_q;
   logic fetch_last_q;
   logic fetch_first_q;
-  logic burst_gap_q;
+  logic fetch_gap_q;
+  logic fetch_client_q;
+  logic fetching;
   logic fetch;
+  logic fetch_done;
   logic beat_ready;
   logic [BeatCountW-1:0] buffer_count;
   logic buffer_valid;
   logic [AxiDataW:0] buffer_out;
   logic [AxiDataW-1:0] fetched;
 
-  assign fetch = fetching_q && 32'(buffer_count) + 32'(fetch_valid_q) < BeatBufferDepth;
+  assign fetching = order_count_q != '0;
+  assign fetch = fetching && 32'(buffer_count) + 32'(fetch_valid_q) < BeatBufferDepth;
+  assign fetch_done = fetch && fetch_beat_q == LastBeat;
+  assign order_slot = order_count_q == OrderCountW'(1) && !fetch_done;
 
   always_comb begin
-    fetched = rd_data_i[active_q];
+    fetched = rd_data_i[fetch_client_q];
     if (fetch_first_q) begin
-      fetched[RecGapBit] = fetched[RecGapBit] || burst_gap_q;
+      fetched[RecGapBit] = fetched[RecGapBit] || fetch_gap_q;
     end
   end
 
@@ -260,10 +315,11 @@ module sx_port_axi
       .count_o    (buffer_count)
   );
 
-  // Burst sequence
-  logic awvalid_q;
-  logic aw_done_q;
+  // Address and data channels. A beat goes out only once the address of its
+  // burst has been accepted.
   logic [AxiAddrW-1:0] awaddr_q;
+  logic awid_q;
+  logic [AheadW-1:0] aw_ahead_q;
   logic aw_take;
   logic w_take;
   logic last_take;
@@ -274,19 +330,20 @@ module sx_port_axi
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
-      active_q <= 1'b0;
       turn_q <= 1'b0;
       used_q <= '0;
       awvalid_q <= 1'b0;
-      aw_done_q <= 1'b0;
       awaddr_q <= '0;
-      fetching_q <= 1'b0;
+      awid_q <= 1'b0;
+      aw_ahead_q <= '0;
+      order_q <= '0;
+      order_count_q <= '0;
       fetch_beat_q <= '0;
       fetch_valid_q <= 1'b0;
       fetch_last_q <= 1'b0;
       fetch_first_q <= 1'b0;
-      burst_gap_q <= 1'b0;
+      fetch_gap_q <= 1'b0;
+      fetch_client_q <= 1'b0;
       bready_q <= 1'b0;
     end else begin
       bready_q <= 1'b1;
@@ -294,37 +351,39 @@ module sx_port_axi
       used_q   <= used_d;
 
       if (grant_valid) begin
-        busy_q <= 1'b1;
-        active_q <= grant_client;
         awvalid_q <= 1'b1;
-        awaddr_q <= slot_addr_q[grant_client];
-        fetching_q <= 1'b1;
-        fetch_beat_q <= '0;
-        burst_gap_q <= gap_take_q[grant_client];
-      end else if (last_take) begin
-        busy_q <= 1'b0;
-      end
-
-      if (aw_take) begin
+        awaddr_q  <= slot_addr_q[grant_client];
+        awid_q    <= grant_client;
+      end else if (aw_take) begin
         awvalid_q <= 1'b0;
-        aw_done_q <= 1'b1;
-      end else if (last_take) begin
-        aw_done_q <= 1'b0;
       end
+      aw_ahead_q <= aw_ahead_q + AheadW'(aw_take) - AheadW'(last_take);
+
+      // Order queue, shifted on each finished fetch
+      if (fetch_done) begin
+        order_q[0] <= order_q[1];
+      end
+      if (grant_valid) begin
+        order_q[order_slot] <= '{
+            client: grant_client,
+            gap: gap_take_q[grant_client]
+        };
+      end
+      order_count_q <= order_count_q + OrderCountW'(grant_valid) - OrderCountW'(fetch_done);
 
       fetch_valid_q <= fetch;
-      fetch_last_q  <= fetch && fetch_beat_q == LastBeat;
+      fetch_last_q  <= fetch_done;
       fetch_first_q <= fetch && fetch_beat_q == '0;
       if (fetch) begin
-        fetch_beat_q <= fetch_beat_q + 1'b1;
-        if (fetch_beat_q == LastBeat) begin
-          fetching_q <= 1'b0;
-        end
+        fetch_beat_q   <= fetch_beat_q + 1'b1;
+        fetch_client_q <= order_q[0].client;
+        fetch_gap_q    <= order_q[0].gap;
       end
     end
   end
 
-  // Ring state per client
+  // Ring state per client. An OKAY response only moves the write pointer,
+  // which the take does not read, so it holds no take back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrptr_q <= '0;
@@ -340,6 +399,7 @@ module sx_port_axi
       full_q <= '0;
       above_threshold_q <= '0;
       stale_q <= '0;
+      level_stale_q <= '0;
     end else begin
       for (int c = 0; c < NumClients; c++) begin
         if (advance[c]) begin
@@ -373,7 +433,7 @@ module sx_port_axi
 
         if (advance[c]) begin
           threshold_pending_q[c] <= 1'b1;
-        end else if (settled[c]) begin
+        end else if (level_settled[c]) begin
           threshold_pending_q[c] <= 1'b0;
         end
 
@@ -385,19 +445,20 @@ module sx_port_axi
         };
         full_q[c] <= (in_use_q[c] & ~low_mask(ring_i[c].size)) != '0;
         above_threshold_q[c] <= occupancy_q[c] >= RingPtrW'(ring_i[c].threshold);
-        stale_q[c] <= {
-          stale_q[c][SettleCycles-2:0], ring_write_i[c] || advance[c] || granted[c] || resume[c]
-        };
+        stale_q[c] <= {stale_q[c][SettleCycles-2:0], ring_write_i[c] || granted[c] || resume[c]};
+        level_stale_q[c] <= {level_stale_q[c][SettleCycles-2:0], ring_write_i[c] || advance[c]};
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      rd_en_o[c] = fetch && active_q == c[0];
-      head_pop_o[c] = drop_take[c] || (fetch && fetch_beat_q == LastBeat && active_q == c[0]);
-      threshold_irq_o[c] = threshold_pending_q[c] && settled[c] && above_threshold_q[c];
+      head_take_o[c] = granted[c] || drop_take[c];
+      rd_en_o[c] = fetch && order_q[0].client == c[0];
+      head_pop_o[c] = drop_take[c] || (fetch_done && order_q[0].client == c[0]);
+      threshold_irq_o[c] = threshold_pending_q[c] && level_settled[c] && above_threshold_q[c];
       accept_o[c] = ring_i[c].enable && !halted_q[c];
+      idle_o[c] = outstanding_q[c] == '0;
     end
   end
   assign rd_beat_o = fetch_beat_q;
@@ -408,7 +469,7 @@ module sx_port_axi
   assign halt_irq_o = error_halt;
 
   assign m_awvalid_o = awvalid_q;
-  assign m_awid_o = AxiIdW'(active_q);
+  assign m_awid_o = AxiIdW'(awid_q);
   assign m_awaddr_o = awaddr_q;
   assign m_awlen_o = 8'(RecordBeats - 1);
   assign m_awsize_o = 3'($clog2(AxiDataW / 8));
@@ -417,7 +478,7 @@ module sx_port_axi
   assign m_awcache_o = CacheModifiableBufferable;
   assign m_awprot_o = 3'b000;
   assign m_awqos_o = 4'd0;
-  assign m_wvalid_o = buffer_valid && aw_done_q;
+  assign m_wvalid_o = buffer_valid && aw_ahead_q != '0;
   assign m_wdata_o = buffer_out[AxiDataW-1:0];
   assign m_wstrb_o = '1;
   assign m_wlast_o = buffer_out[AxiDataW];
@@ -430,15 +491,21 @@ module sx_port_axi
                     (m_wlast_o))
   `SX_ASSERT(BHeldBySubordinate, m_bvalid_i && !m_bready_o |=> m_bvalid_i && $stable(m_bid_i)
                                  && $stable(m_bresp_i))
-  `SX_ASSERT(WriteAfterAddress, m_wvalid_o |-> !m_awvalid_o)
+  `SX_ASSERT(WriteAfterAddress, m_wvalid_o |-> aw_ahead_q != '0)
+  `SX_ASSERT(AddressesAheadBounded, 32'(aw_ahead_q) <= OrderDepth + 1)
   `SX_ASSERT(AddressAligned, m_awvalid_o |-> m_awaddr_o[RecordBytesLog2-1:0] == '0)
   `SX_ASSERT(CreditAvailable, grant_valid |-> outstanding_q[grant_client] != AllCredits)
   `SX_ASSERT(ResponseForOutstanding, b_take |-> outstanding_q[b_id_q] != '0)
   `SX_ASSERT(BeatBufferNeverOverflows, fetch_valid_q |-> 32'(buffer_count) < BeatBufferDepth)
+  `SX_ASSERT(OrderBounded, order_count_q <= OrderFull)
+  `SX_ASSERT(GrantIntoFreePath, grant_valid |-> path_free)
   `SX_ASSERT(
       IssueNeverPassesReader,
       grant_valid |-> {1'b0, in_use_q[grant_client]} < ((RingPtrW + 1)'(1) << ring_i[grant_client].size))
-  `SX_ASSERT(HeadHeldDuringBurst, fetching_q |-> head_valid_i[active_q])
+  `SX_ASSERT(TakenHeadValid, (head_take_o & ~head_valid_i) == '0)
+  `SX_ASSERT(DropBehindNoBurst, (drop_take & queued) == '0)
+  `SX_ASSERT(EngineBeforeTick, grant_valid && head_tick_i[grant_client] |->
+                              (offered & ~head_tick_i & ~error_now) == '0)
   `SX_ASSERT(BeatBufferReady, fetch_valid_q |-> beat_ready)
   `SX_ASSERT_KNOWN(ValidKnown, {m_awvalid_o, m_wvalid_o, m_bready_o})
   `SX_ASSERT_KNOWN(ResponseKnown, m_bvalid_i ? {m_bid_i, m_bresp_i} : '0)

@@ -94,7 +94,7 @@ module sx_port_csr
           ring_rdptr_q <= wdata_i;
         end
         if (write_ring_ctrl_i) begin
-          ring_enable_q <= wdata_i[0];
+          ring_enable_q <= wdata_i[RingEnableBit];
         end
         if (write_irq_enable_i) begin
           irq_enable_q <= wdata_i[IrqW-1:0];

@@ -142,11 +142,16 @@ package sx_port_pkg;
   localparam int unsigned RingBaseW = AxiAddrW - RecordBytesLog2;
   localparam int unsigned RingEndW = RingBaseW + 1;
   localparam int unsigned ThresholdW = 16;
-  localparam int unsigned MaxOutstanding = 16;
+  localparam int unsigned MaxOutstanding = 40;
   localparam int unsigned CreditW = $clog2(MaxOutstanding + 1);
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam int unsigned RecordSlots = 16;
   localparam logic [ThresholdW-1:0] ThresholdReset = 16'd1;
+
+  // RING_CTRL bits
+  localparam int unsigned RingEnableBit = 0;
+  localparam int unsigned RingHaltedBit = 1;
+  localparam int unsigned RingIdleBit = 2;
 
   // Raw dump and event record fields
   localparam int unsigned RecTypeLsb = 0;

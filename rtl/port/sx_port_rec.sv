@@ -37,6 +37,8 @@ module sx_port_rec
     input logic [NumClients-1:0] accept_i,
 
     output logic [NumClients-1:0]               head_valid_o,
+    output logic [NumClients-1:0]               head_tick_o,
+    input  logic [NumClients-1:0]               head_take_i,
     input  logic [NumClients-1:0]               rd_en_i,
     input  logic [     BeatW-1:0]               rd_beat_i,
     output logic [NumClients-1:0][AxiDataW-1:0] rd_data_o,
@@ -193,8 +195,8 @@ module sx_port_rec
       leave_srch[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && !leave_trk[c] && srch_pending_q &&
           srch_q.client == c[0];
       // A tick record moves only when nothing else of the client waits and
-      // the FIFO keeps TickReserve slots free. The engine records need nearly
-      // the whole FIFO to ride out one write-response latency at peak load.
+      // the FIFO keeps TickReserve slots free, so at most one tick record is
+      // ever ahead of the client's engine records in the FIFO.
       leave_tick[c] = tick_valid_i[c] && !event_pending_q[c] &&
           !dump_mine[c] && !(trk_pending_q && trk_q.client == c[0]) &&
           !(srch_pending_q && srch_q.client == c[0]) &&
@@ -420,11 +422,14 @@ module sx_port_rec
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .in_valid_i  (fifo_write[c]),
+        .in_tick_i   (leave_tick[c]),
         .in_ready_o  (hold_ready[c]),
         .space_o     (fifo_space[c]),
         .taken_o     (fifo_taken[c]),
         .in_data_i   (fifo_data[c]),
         .head_valid_o(head_valid_o[c]),
+        .head_tick_o (head_tick_o[c]),
+        .take_i      (head_take_i[c]),
         .rd_en_i     (rd_en_i[c]),
         .rd_beat_i   (rd_beat_i),
         .rd_data_o   (rd_data_o[c]),
@@ -482,7 +487,7 @@ module sx_port_rec
 
   `SX_ASSERT(DumpTapsOutsideZero, dump_valid_i |-> (dump_i.corr[NumTaps-1:0] & unreported_taps(
                                   dump_i.taps_n)) == '0)
-  `SX_ASSERT(PopOnlyWhenValid, (head_pop_i & ~head_valid_o) == '0)
+  `SX_ASSERT(TakeOnlyWhenValid, (head_take_i & ~head_valid_o) == '0)
   `SX_ASSERT(OneSlotLeavesPerClient,
              (leave_event & leave_dump) == '0 && (leave_trk & leave_srch) == '0)
   for (genvar c = 0; c < NumClients; c++) begin : g_dump_check

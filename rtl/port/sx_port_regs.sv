@@ -61,6 +61,7 @@ module sx_port_regs
     output logic                     halt_clear_o,
     input  logic      [RingPtrW-1:0] wrptr_i,
     input  logic                     halted_i,
+    input  logic                     idle_i,
     input  logic      [RingPtrW-1:0] drops_i,
 
     output logic                        srch_valid_o,
@@ -273,7 +274,7 @@ module sx_port_regs
           end
           RegRingRdptr: write_ring_rdptr = 1'b1;
           RegRingCtrl: begin
-            exec_error = wdata_q[0] && !ring_fits;
+            exec_error = wdata_q[RingEnableBit] && !ring_fits;
             write_ring_ctrl = !exec_error;
           end
           RegIrqStatus: write_irq_status = 1'b1;
@@ -329,7 +330,12 @@ module sx_port_regs
           RegRingSize: exec_rdata = LiteDataW'(ring_size_q);
           RegRingRdptr: exec_rdata = ring_rdptr_q;
           RegRingWrptr: exec_rdata = wrptr_i;
-          RegRingCtrl: exec_rdata = LiteDataW'({halted_i, ring_enable_q});
+          RegRingCtrl: begin
+            exec_rdata = '0;
+            exec_rdata[RingEnableBit] = ring_enable_q;
+            exec_rdata[RingHaltedBit] = halted_i;
+            exec_rdata[RingIdleBit] = idle_i;
+          end
           RegRingDrops: exec_rdata = drops_i;
           RegLostIntervals: exec_rdata = lost_count;
           RegIrqStatus: exec_rdata = LiteDataW'(irq_status_q);
@@ -572,7 +578,7 @@ module sx_port_regs
   assign ring_o.threshold = threshold_q;
   assign ring_write_o = state_q == LiteExecute &&
       (write_ring_base || write_ring_size || write_ring_rdptr || write_ring_ctrl);
-  assign halt_clear_o = state_q == LiteExecute && write_ring_ctrl && wdata_q[1];
+  assign halt_clear_o = state_q == LiteExecute && write_ring_ctrl && wdata_q[RingHaltedBit];
 
   // Lane handshakes
   `SX_ASSERT(CmdHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))

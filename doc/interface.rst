@@ -43,12 +43,18 @@ The manager ``m_`` has ``awid[0:0]``, ``awaddr[31:0]``, ``awlen[7:0]``,
 64-byte record: INCR, eight beats of eight bytes, ``awsize = 3``, all strobes
 set, aligned to 64 bytes, with ``awid`` set to the client. ``awcache`` is
 ``4'b0011``, ``awprot`` is ``3'b000`` and ``awlock`` and ``awqos`` are zero.
-The manager keeps up to 16 bursts outstanding per client and never issues a
-write beat before the address of its burst has been accepted. Write data
-follows the order of the addresses on the shared W channel, so the
-interconnect must not hold that channel back for one client's target while
-the other client's burst waits behind it. Otherwise a slow target of one
-client would stall the records of the other.
+The manager keeps up to ``C`` bursts outstanding per client, where ``C`` is
+the package parameter ``MaxOutstanding`` of ``sx_port_pkg`` (40 by default),
+and never issues a write beat before the address of its burst has been
+accepted. Write data follows the order of the addresses on the shared W
+channel. The interconnect must therefore accept both clients' ``C`` writes
+outstanding with their data, and must not hold the W channel back for one
+client's target while the other client's burst waits behind it. A manager
+cannot withdraw an address once it is presented, so an interconnect that
+accepts fewer writes stalls the other client too. Each client's ring must sit
+in one target, because an interconnect keeps the responses of one ID in order
+by holding a write to a second target until the first has answered, and that
+would hold the address channel for both clients.
 
 Resets
 ------
@@ -137,7 +143,7 @@ offset  name             access  reset       fields
 0x064   RING_SIZE        RW      0           [4:0] log2 of the ring size in records, 0 to 20
 0x068   RING_RDPTR       RW      0           [31:0] records read by software
 0x06C   RING_WRPTR       RO      0           [31:0] records written by hardware
-0x070   RING_CTRL        RW      0           [0] enable, [1] halted (W1C, restarts)
+0x070   RING_CTRL        RW      0x4         [0] enable, [1] halted (W1C, restarts), [2] idle (RO)
 0x074   RING_DROPS       RO      0           [31:0] records dropped, saturating
 0x078   LOST_INTERVALS   RO      0           [31:0] tracking intervals lost, saturating
 0x080   IRQ_STATUS       W1C     0           [10:0] interrupt causes, below
@@ -729,15 +735,14 @@ It reads the channels of each batch from the tick latch store one by one,
 sharing the store's read port between the two clients by round robin, and
 offers each record to its client's FIFO. One client's slow ring therefore
 never delays the other client's tick. A tick record moves only in a cycle in
-which no other record of the client waits and the client's FIFO is empty,
-because at peak load the engine's records need the whole FIFO to ride out one
-write-response latency. A tick record therefore never waits in a slot, never
-delays another record by more than the eight cycles the FIFO takes to store
-it, and is never dropped for a full FIFO. With the ring disabled or halted it
-is dropped and counted like any record, and a full ring drops it in the
-manager. The batch goes out at the pace that the other records leave, which at
-peak dump load with slow write responses can be a few hundred cycles per
-record.
+which no other record of the client waits and the client's FIFO is empty, so
+at most one tick record is ever ahead of the client's other records. A tick
+record therefore never waits in a slot, never delays another record by more
+than the eight cycles the FIFO takes to store it, and is never dropped for a
+full FIFO. With the ring disabled or halted it is dropped and counted like any
+record, and a full ring drops it in the manager. The batch goes out at the
+pace that the FIFO empties, and behind every other record of both clients at
+the manager (see `Rings`_).
 
 The FIFO of each client holds 16 records in a register-file macro. A record
 that moves while the FIFO is full, or while the ring is disabled or halted, is
@@ -749,15 +754,30 @@ next record of the client carries the gap flag.
 Rings
 ^^^^^
 
-The manager takes the record at the head of a client's FIFO when its burst
-path is free. A taken record is dropped if the ring is disabled or halted, or
-if ``issue - RING_RDPTR`` (unsigned, 32 bits) is at least ``2^RING_SIZE``.
+The manager takes the record at the head of a client's FIFO when its address
+register is free and fewer than two taken bursts wait to be read out of the
+FIFOs. A taken record is dropped if the ring is disabled or halted, or if
+``issue - RING_RDPTR`` (unsigned, 32 bits) is at least ``2^RING_SIZE``.
 Otherwise it is written to ``RING_BASE + 64 (issue mod 2^RING_SIZE)`` and the
 issue pointer advances. The issue pointer counts records sent, including those
 still waiting for their response, so a record in flight is never overwritten.
-Each client has 16 credits, one per burst outstanding. The manager writes one
-burst at a time and chooses by weighted round robin among the clients that
-hold a record and a free credit.
+Each client has ``C`` credits (40 by default), one per burst outstanding. A
+credit is used when the record is taken and comes back with its response.
+
+Records are taken in two classes. Records of the engine, the loop engine, the
+search engine and ingest events go ahead of tick records of either client, and
+the manager chooses by weighted round robin among the clients that hold a
+record of the higher class waiting and a free credit. A tick record at the
+head of a FIFO with another record complete behind it counts in the higher
+class, so it never holds its own client's records back. The engine-side
+records are bounded by the visits, which the quotas already share, while a
+tick batch can hold 128 records, so one client's tick never starves the
+other's dumps.
+
+The manager presents the next burst's address while the beats of the current
+one go out, and it reads the beats from the FIFO one per cycle. With
+``wready`` high, back-to-back bursts therefore take eight cycles each, and the
+two clients together get one burst every eight cycles.
 
 The responses of one client return in order, because its bursts share one
 AWID. The manager registers each response at its input, so the response
@@ -767,18 +787,23 @@ record that is not in memory. The first error response halts the ring
 (RING_CTRL[1]), raises cause 1 and counts its record as dropped. No burst of
 the client is granted in the cycle of its handshake or later, and the
 responses of bursts already outstanding advance nothing and count their
-records as dropped too. Writing 1
-to RING_CTRL[1] requests a restart. It takes effect once the last outstanding
-response of the client has returned, and RING_CTRL[1] reads 1 until then. The
-restart sets the issue pointer back to RING_WRPTR, so the slots of the lost
-records are written again, and the next record written carries the gap flag.
-A halt in the cycle of a restart request wins.
+records as dropped too. Records still in the FIFO are dropped as the halted
+ring reaches them. Writing 1 to RING_CTRL[1] requests a restart. It takes
+effect once the last outstanding response of the client has returned, and
+RING_CTRL[1] reads 1 until then. The restart sets the issue pointer back to
+RING_WRPTR, so the slots of the lost records are written again, and the next
+record written carries the gap flag. A halt in the cycle of a restart request
+wins.
 
 The take uses pointer and ring register values that are at least two cycles
-old, and it waits two cycles after any of them changes, so a RING_RDPTR write
-is honoured by every take that starts three or more cycles after it. RING_BASE
-and RING_SIZE are read when a record is taken, so software changes them only
-while the ring is disabled and RING_WRPTR has stopped moving. The record cause
+old. It waits two cycles after a take of the same client, a register write or
+a restart, so a RING_RDPTR write is honoured by every take that starts three
+or more cycles after it. An OKAY response moves only RING_WRPTR, which the
+take does not read, so a response never holds a take back. RING_BASE and
+RING_SIZE are read when a record is taken, so software changes them only
+while the ring is disabled and RING_CTRL[2] reads 1. That bit is 1 when the
+client has no burst outstanding and no record taken but not yet issued, so
+RING_WRPTR has stopped moving. Writes to it are ignored. The record cause
 compares RING_WRPTR with RING_RDPTR, not the issue pointer.
 
 A ring can be enabled only inside its client's memory window, described
@@ -790,29 +815,43 @@ writes 4 to RING_RDPTR. With RING_WRPTR at 5, three bursts outstanding and
 RING_RDPTR at 0, the issue pointer is 8 and the ring is full, so the next
 record is dropped and the one written after it has its gap flag set.
 
-While both clients have records waiting and credits free, client ``c`` gets
-``W_c`` of every ``W_0 + W_1`` bursts, with the weights of PART_BUS_W (0
-counts as 1). A client that has used its 16 credits or has nothing waiting
-passes its turn. Each burst takes about 12 cycles of the manager, and the 16
-credits of a client return at most 16 bursts per 513 cycles at a
-write-response latency of 500 cycles, one record per 32 cycles. That covers a
-round in which every channel makes a one-record dump (95 records in 3,420
-cycles).
+While both clients have records of one class waiting and credits free, client
+``c`` gets ``W_c`` of every ``W_0 + W_1`` bursts of that class, with the
+weights of PART_BUS_W (0 counts as 1). A client that has used its ``C``
+credits or has nothing waiting passes its turn.
 
-A pilot dump at ``N = 4`` with raw records counts two records, so a run of
-such dumps brings its client one record per 17 cycles. The credits sustain
-that for any length only at a write-response latency up to 259 cycles
-(``16 x 17 >= L + 13``). At 500 cycles a client's FIFO and credits hold 32
-records before the first credit returns, that is 16 such dumps at the
-engine's pace. So the budget at 500 cycles is 16 such dumps per client and
-round, beside one-record dumps on all of its other visits. A longer run drops
-records, counted as above. The credits that return during a run stretch it a
-little, to about 24 such dumps at visit pace when nothing else of the client
-dumps and 17 when every other visit of the client makes a one-record dump, by
-a cycle count of the intake, 12-cycle bursts and the credit return. The other
-client keeps its own credits and FIFO, so its records are not affected.
-``port_unit`` runs 16 such dumps of each client at 500 cycles, ending with
-the short visits of both clients, and checks that none is dropped.
+Record budget
+^^^^^^^^^^^^^
+
+Let ``L`` be the write-response latency, counted from the last W beat of a
+burst to its response. With the manager otherwise idle, a credit is held for
+``L + 12`` cycles: the take, the address, two cycles of FIFO read, the eight
+beats and the response register. A client that brings one record every ``P``
+cycles therefore never runs out of credits, however long the run, when
+
+``C x P >= L + 12``
+
+At peak load a client brings two raw records per visit from N = 4 pilot dumps
+(one per 17 cycles) and its tracking and event records on top, about one
+record per 14 cycles in all. With ``C = 40`` and ``P = 14`` the credits cover
+``40 x 14 = 560`` cycles, that is a latency of up to 548 cycles, and the
+budget's 500-cycle latency leaves 48 cycles to spare. An integrator whose
+memory answers later raises ``MaxOutstanding`` to cover it. The two clients'
+records share the visits, so together they bring at most two raw records per
+visit plus the tracking records, well inside one burst every eight cycles.
+
+Bursts in flight hold ring slots, because a full ring is judged on the issue
+pointer. The budget therefore holds for rings of at least ``C`` records plus
+IRQ_THRESHOLD plus the records that software leaves unread between two reads,
+in practice RING_SIZE of 6 (64 records) or more. A smaller ring works, but it
+caps the bursts in flight at its free slots, so at peak load it drops records
+and counts them in RING_DROPS like any full ring.
+
+``port_unit`` runs 95 two-record dumps of one client at visit pace and then 95
+of each client at once, half a visit apart, all at a 500-cycle latency, and
+checks that no record is dropped. It also fills both FIFOs behind a stalled
+address channel and checks that, once released, the addresses follow each
+other every eight cycles.
 
 The dump latency targets (7,168 cycles at full rate and 17,920 decimated) are
 counted from the core cycle in which the dump's last sample enters the core to

@@ -572,6 +572,12 @@ module tb_port;
   logic [31:0] ring_base[2];
   int unsigned ring_size[2];
   bit ring_known[2] = '{1'b0, 1'b0};
+  int unsigned outstanding_at_error[2] = '{0, 0};
+  logic [31:0] restart_addr[2];
+  bit aw_logging = 1'b0;
+  int unsigned aw_log[$];
+  bit burst_logging = 1'b0;
+  logic [4:0] burst_log[$];
 
   // Responses of one ID return in order, each after its own latency
   always @(negedge clk) begin
@@ -616,6 +622,7 @@ module tb_port;
         if (m_bresp == Okay && !model_halted[c]) begin
           okay_bursts[c]++;
         end else if (m_bresp != Okay && !model_halted[c]) begin
+          outstanding_at_error[c] = outstanding[c] + 1;
           model_halted[c] = 1'b1;
           pre_halt_aw[c]  = m_awvalid && m_awid == c[0];
         end
@@ -648,13 +655,17 @@ module tb_port;
           end
           model_halted[c] = 1'b0;
           issue_ptr[c] = okay_bursts[c];
+          restart_addr[c] = m_awaddr;
         end
         pre_halt_aw[c] = 1'b0;
+        if (aw_logging) begin
+          aw_log.push_back(cycle);
+        end
         outstanding[c]++;
         if (outstanding[c] > max_outstanding[c]) begin
           max_outstanding[c] = outstanding[c];
         end
-        if (outstanding[c] > 16) begin
+        if (outstanding[c] > RingCredits) begin
           fail($sformatf("client %0d: %0d bursts outstanding", c, outstanding[c]));
         end
         if (ring_known[c]) begin
@@ -699,6 +710,9 @@ module tb_port;
           automatic int c = int'(done.id);
           automatic int unsigned due = cycle + b_latency[c] + $urandom_range(0, b_delay);
           beat = 0;
+          if (burst_logging) begin
+            burst_log.push_back({done.id, burst_data[3:0]});
+          end
           if (done.resp == Okay) begin
             for (int k = 0; k < 8; k++) begin
               sysmem[29'((done.addr>>3)+k)] = burst_data[64*k+:64];
@@ -957,7 +971,7 @@ module tb_port;
     check_reg(c, OffRingSize, 0, "RING_SIZE reset");
     check_reg(c, OffRingRdptr, 0, "RING_RDPTR reset");
     check_reg(c, OffRingWrptr, 0, "RING_WRPTR reset");
-    check_reg(c, OffRingCtrl, 0, "RING_CTRL reset");
+    check_reg(c, OffRingCtrl, CtrlIdle, "RING_CTRL reset");
     check_reg(c, OffRingDrops, 0, "RING_DROPS reset");
     check_reg(c, OffLostIntervals, 0, "LOST_INTERVALS reset");
     check_reg(c, OffIrqStatus, 0, "IRQ_STATUS reset");
@@ -1065,9 +1079,11 @@ module tb_port;
     write_reg(c, OffRingRdptr, value, Okay, "RING_RDPTR");
     check_reg(c, OffRingRdptr, value, "RING_RDPTR");
     write_reg(c, OffRingCtrl, 32'hFFFF_FFFD, SlvErr, "ring enable before the lock");
-    check_reg(c, OffRingCtrl, 0, "RING_CTRL after a refused enable");
+    check_reg(c, OffRingCtrl, CtrlIdle, "RING_CTRL after a refused enable");
     write_reg(c, OffRingCtrl, 32'hFFFF_FFFE, Okay, "RING_CTRL");
-    check_reg(c, OffRingCtrl, 0, "RING_CTRL halted clear and enable off");
+    check_reg(c, OffRingCtrl, CtrlIdle, "RING_CTRL halted clear and enable off");
+    write_reg(c, OffRingCtrl, 32'h0, Okay, "RING_CTRL zero");
+    check_reg(c, OffRingCtrl, CtrlIdle, "RING_CTRL idle bit ignores a write");
     value = $urandom;
     write_reg(c, OffIrqEnable, value, Okay, "IRQ_ENABLE");
     check_reg(c, OffIrqEnable, value & 32'h7FF, "IRQ_ENABLE");
@@ -1423,7 +1439,7 @@ module tb_port;
     // Ring enable waits for the lock, even for a ring inside the window
     write_reg(0, OffRingBase, win_base[0], Okay, "ring base before the lock");
     write_reg(0, OffRingCtrl, 1, SlvErr, "ring enable inside the window before the lock");
-    check_reg(0, OffRingCtrl, 0, "RING_CTRL after a refused enable");
+    check_reg(0, OffRingCtrl, CtrlIdle, "RING_CTRL after a refused enable");
     write_reg(0, OffRingBase, 0, Okay, "RING_BASE restore");
     write_reg(0, OffLock, 0, Okay, "LOCK write of zero");
     check_reg(0, OffLock, 0, "LOCK stays clear");
@@ -1515,7 +1531,7 @@ module tb_port;
     end
     check_reg(c, OffRingBase, model_base[c], "ring window: RING_BASE");
     check_reg(c, OffRingSize, model_size[c], "ring window: RING_SIZE");
-    check_reg(c, OffRingCtrl, 32'(model_enable[c]), "ring window: RING_CTRL");
+    check_reg(c, OffRingCtrl, 32'(model_enable[c]) | CtrlIdle, "ring window: RING_CTRL");
   endtask
 
   function automatic logic [31:0] ring_span(int unsigned size);
@@ -1746,12 +1762,14 @@ module tb_port;
     end
   endtask
 
-  // One round of dumps at the engine's visit pace, one every 36 cycles
-  task automatic produce_round(int unsigned client1_every);
+  // One round of dumps at the engine's visit pace, one every 36 cycles.
+  // Client 1's dumps can be two-record pilot dumps.
+  task automatic produce_round(int unsigned client1_every, bit client1_pairs = 1'b0);
     for (int n = 0; n < 95 && !abort; n++) begin
-      dump = random_dump(client1_every != 0 && n % client1_every == 0 ? 1 : 0);
+      automatic int c = client1_every != 0 && n % client1_every == 0 ? 1 : 0;
+      dump = c == 1 && client1_pairs ? pair_dump(c) : random_dump(c);
       dump.rec_raw = 1'b1;
-      dump.trk.pilot = 1'b0;
+      dump.trk.pilot = c == 1 && client1_pairs;
       dump_valid = 1'b1;
       push_raw(dump);
       @(negedge clk);
@@ -1761,12 +1779,12 @@ module tb_port;
   endtask
 
   // Slow memory. Client 0 at peak dump load with a 500-cycle response loses
-  // nothing while client 1 answers after 2,000 cycles and fills its small ring.
+  // nothing while client 1 answers after 2,000 cycles and holds every credit.
   task automatic latency_phase();
     logic [31:0] drops_before;
     logic [31:0] drops_after;
     for (int c = 0; c < 2; c++) begin
-      setup_ring(c, c == 0 ? 7 : 4);
+      setup_ring(c, 7);
       write_reg(c, OffRingCtrl, 32'h1, Okay, "ring enable");
     end
     for (int c = 0; c < 2; c++) begin
@@ -1790,14 +1808,14 @@ module tb_port;
       consume(1);
       begin
         produce_round(0);
-        produce_round(3);
-        produce_round(2);
+        produce_round(3, 1'b1);
+        produce_round(2, 1'b1);
         drain_and_check(8000);
       end
     join
     read_reg(0, OffRingDrops, drops_after);
     expect_equal("no drop at a 500-cycle response", 64'(drops_after), 64'(drops_before));
-    expect_equal("client 1 holds all 16 credits", 64'(max_outstanding[1]), 64'(16));
+    expect_equal("client 1 holds all its credits", 64'(max_outstanding[1]), 64'(RingCredits));
     if (max_outstanding[0] < 8) begin
       fail($sformatf("client 0 kept only %0d bursts outstanding", max_outstanding[0]));
     end else begin
@@ -2004,6 +2022,8 @@ module tb_port;
                   weights[round][1] == 0 ? 1 : weights[round][1]);
       latency_phase();
       visit_pace_phase();
+      credit_halt_phase();
+      class_phase();
       if (trace) begin
         $display("%0d: tick registers", cycle);
       end
@@ -2058,11 +2078,17 @@ module tb_port;
           "search weights",
           "no unread record overwritten",
           "no drop at a 500-cycle response",
-          "client 1 holds all 16 credits",
+          "client 1 holds all its credits",
           "several bursts outstanding",
           "halt with bursts outstanding",
           "visit pace: no drop",
           "visit pace: every record read",
+          "backlog: addresses every eight cycles",
+          "full credits: nothing committed after the error",
+          "full credits: restart at the committed slot",
+          "full credits: gap flag after the restart",
+          "classes: dumps ahead of the tick",
+          "RING_CTRL idle bit ignores a write",
           "dump queue overflow counted",
           "tick register",
           "tick store read",

@@ -43,6 +43,12 @@ localparam logic [19:0] CodeWindow = 20'h20000;
 
 localparam logic [31:0] IdSxg1 = 32'h5358_4731;
 
+// Ring control bits and the bursts each client may keep outstanding
+localparam logic [31:0] CtrlEnable = 32'h1;
+localparam logic [31:0] CtrlHalted = 32'h2;
+localparam logic [31:0] CtrlIdle = 32'h4;
+localparam int unsigned RingCredits = 40;
+
 // Interrupt causes
 localparam int unsigned CauseRecord = 0;
 localparam int unsigned CauseHalt = 1;

@@ -754,20 +754,22 @@ next record of the client carries the gap flag.
 Rings
 ^^^^^
 
-The manager takes the record at the head of a client's FIFO when its address
-register is free and fewer than two taken bursts wait to be read out of the
-FIFOs. A taken record is dropped if the ring is disabled or halted, or if
-``issue - RING_RDPTR`` (unsigned, 32 bits) is at least ``2^RING_SIZE``.
-Otherwise it is written to ``RING_BASE + 64 (issue mod 2^RING_SIZE)`` and the
-issue pointer advances. The issue pointer counts records sent, including those
+The manager takes the record at the head of a client's FIFO and either drops
+it or writes it. It drops the record if the ring is disabled or halted, or if
+``issue - RING_RDPTR`` (unsigned, 32 bits) is at least ``2^RING_SIZE``, as
+soon as no earlier burst of the client waits to be read out of the FIFO.
+Otherwise it writes the record to ``RING_BASE + 64 (issue mod 2^RING_SIZE)``
+once its address register is free and fewer than two taken bursts wait to be
+read out of the FIFOs, and the issue pointer advances. The issue pointer counts records sent, including those
 still waiting for their response, so a record in flight is never overwritten.
 Each client has ``C`` credits (40 by default), one per burst outstanding. A
 credit is used when the record is taken and comes back with its response.
 
-Records are taken in two classes. Records of the engine, the loop engine, the
-search engine and ingest events go ahead of tick records of either client, and
-the manager chooses by weighted round robin among the clients that hold a
-record of the higher class waiting and a free credit. A tick record at the
+Records are written in two classes. Records of the engine, the loop engine,
+the search engine and ingest events go ahead of tick records of either
+client. Among the clients that hold a free credit, those with such a record
+waiting share the bursts by weighted round robin, and a tick record is written
+only when none of them has one. A tick record at the
 head of a FIFO with another record complete behind it counts in the higher
 class, so it never holds its own client's records back. The engine-side
 records are bounded by the visits, which the quotas already share, while a

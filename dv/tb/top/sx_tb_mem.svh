@@ -64,7 +64,7 @@ class sx_tb_axi_mem;
   // Fixed write-response latency per client, counted from the last beat.
   // With either set, responses of the two IDs pass each other.
   int b_latency[2] = '{0, 0};
-  int max_outstanding = 16;
+  int max_outstanding = 40;
 
   // Burst ordinals of each client (counted from the last core reset) that get SLVERR
   int error_at[2][$];

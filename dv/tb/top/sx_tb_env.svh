@@ -46,7 +46,12 @@ class sx_tb_env;
   longint void_blocks[$];
 
   bit check_latency = 1'b1;
+
+  // Channel split and bus weights that boot locks in
+  int boot_split = 64;
+  int bus_weight[2] = '{1, 1};
   bit drop_tolerant[2];
+  bit tail_drops[2];
   int drop_windows_allowed = 1;
   bit ignore_client[2];
   longint seed;
@@ -187,6 +192,9 @@ class sx_tb_env;
     bus[0].wr(AddrPartMem0Limit, WindowLimit[0]);
     bus[0].wr(AddrPartMem1Base, WindowBase[1]);
     bus[0].wr(AddrPartMem1Limit, WindowLimit[1]);
+    if (bus_weight[0] != 1 || bus_weight[1] != 1) begin
+      bus[0].wr(AddrPartBusW, 32'(bus_weight[0]) | (32'(bus_weight[1]) << 8));
+    end
     bus[0].wr(AddrLock, 32'h1);
     bus[0].rd_expect(AddrLock, 32'h1, "LOCK");
     part.locked = 1'b1;
@@ -832,6 +840,7 @@ class sx_tb_env;
     int observed = ch.observed.size();
     int next = 0;
     int windows = 0;
+    int least;
     ch.matched.delete();
     ch.skipped = 0;
 
@@ -918,12 +927,15 @@ class sx_tb_env;
       end
     end
 
-    sx_tb_log::check("dump count", next >= ch.must_count && next <= ch.expected.size(), $sformatf(
+    // A ring that drops to the end of the run can lose a channel's last
+    // dumps, and the test then accounts for every missing record itself
+    least = tail_drops[ch.client] ? 0 : ch.must_count;
+    sx_tb_log::check("dump count", next >= least && next <= ch.expected.size(), $sformatf(
                      "%s: %0d dumps reach model position %0d, expected %0d to %0d",
                      ch.name,
                      observed,
                      next,
-                     ch.must_count,
+                     least,
                      ch.expected.size()
                      ));
     sx_tb_log::check("one drop window", windows <= drop_windows_allowed, $sformatf(

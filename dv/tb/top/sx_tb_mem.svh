@@ -30,6 +30,7 @@ class sx_tb_ring_shadow;
   longint read_limit;
   bit halted;
   int late_after_halt;
+  int filled_in_flight;
 
   function void open(bit [31:0] ring_base, int ring_log2_size);
     active = 1'b1;
@@ -198,6 +199,22 @@ class sx_tb_axi_mem;
                      ring.size()
                      ));
     ring.issue++;
+    if (ring.issue == ring.read_limit + ring.size() && ring.commit < ring.issue) begin
+      ring.filled_in_flight++;
+    end
+  endfunction
+
+  // Turns the oldest burst of a client that waits for its response into an
+  // error, as long as its response has not been presented
+  function sx_tb_burst fail_oldest(int client);
+    if (responding != null && responding.id == 1'(client)) return null;
+    foreach (wait_response[k]) begin
+      if (wait_response[k].id == 1'(client)) begin
+        wait_response[k].resp = RespSlverr;
+        return wait_response[k];
+      end
+    end
+    return null;
   endfunction
 
   function void respond(sx_tb_burst burst);

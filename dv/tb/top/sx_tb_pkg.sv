@@ -22,4 +22,5 @@ package sx_tb_pkg;
   `include "sx_tb_tests_fair.svh"
   `include "sx_tb_tests_release.svh"
   `include "sx_tb_tests_load.svh"
+  `include "sx_tb_tests_rec.svh"
 endpackage

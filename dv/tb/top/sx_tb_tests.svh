@@ -38,7 +38,7 @@ class sx_tb_test;
     env.start();
     env.power_on();
     check_ids();
-    env.lock_partition(64, quota0, quota1);
+    env.lock_partition(env.boot_split, quota0, quota1);
     env.open_rings(ring_log2);
     for (int c = 0; c < 2; c++) env.bus[c].wr(AddrIrqEnable, 32'h3F);
     env.start_readers(poll_cycles);
@@ -1212,6 +1212,7 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
       if (test == null) test = make_fair_test(name, vifs, seed);
       if (test == null) test = make_release_test(name, vifs, seed);
       if (test == null) test = make_load_test(name, vifs, seed);
+      if (test == null) test = make_rec_test(name, vifs, seed);
       return test;
     end
   endcase

@@ -26,6 +26,7 @@ class sx_tb_test_rec_pace extends sx_tb_test_sys;
   bit [31:0] drops[2];
   int timed;
   int untimed;
+  int half_dropped;
   int valid_dumps;
   longint worst_beat[2];
   longint worst_okay[2];
@@ -157,15 +158,21 @@ class sx_tb_test_rec_pace extends sx_tb_test_sys;
     for (int k = 0; k < steps; k++) churn_step(k % 2, 1 + (k / 2) % 3);
     run_ms(0.3);
     env.finish();
-    for (int c = 0; c < 2; c++) begin
-      env.bus[c].rd(AddrRingDrops, drops[c]);
-      sx_tb_log::info($sformatf("client %0d RING_DROPS %0d", c, drops[c]));
-      sx_tb_log::check("ring drops", drops[c] == 0, $sformatf(
-                       "client %0d dropped %0d records", c, drops[c]));
-    end
+    read_drops(1'b1);
     count_records();
     dump_latency();
     count_short_dumps();
+  endtask
+
+  task read_drops(bit none);
+    for (int c = 0; c < 2; c++) begin
+      env.bus[c].rd(AddrRingDrops, drops[c]);
+      sx_tb_log::info($sformatf("client %0d RING_DROPS %0d", c, drops[c]));
+      if (none) begin
+        sx_tb_log::check("ring drops", drops[c] == 0, $sformatf(
+                         "client %0d dropped %0d records", c, drops[c]));
+      end
+    end
   endtask
 
   // Every record the model gives for the dumps that arrived, both parts
@@ -226,6 +233,10 @@ class sx_tb_test_rec_pace extends sx_tb_test_sys;
           continue;
         end
         if (ch.expected[at].has_second_record()) begin
+          if (!second.exists(key) && env.drop_tolerant[ch.client]) begin
+            half_dropped++;
+            continue;
+          end
           if (!second.exists(key)) begin
             sx_tb_log::error($sformatf("%s dump %0d: no second record", ch.name, j));
             continue;

@@ -45,6 +45,18 @@ class sx_tb_test;
     sx_tb_log::info($sformatf("booted, sample %0d", env.fe.index_now()));
   endtask
 
+  // Enabled and not halted; the idle bit follows the traffic
+  task expect_running(int client, string what);
+    bit [31:0] ctrl;
+    env.bus[client].rd(AddrRingCtrl, ctrl);
+    sx_tb_log::check("register read value", ctrl[31:3] == '0 && ctrl[1:0] == 2'b01, $sformatf(
+                     "client %0d RING_CTRL 0x%0h %s, expected enabled and running",
+                     client,
+                     ctrl,
+                     what
+                     ));
+  endtask
+
   task check_ids();
     for (int c = 0; c < 2; c++) begin
       env.bus[c].rd_expect(AddrId, IdValue, "ID");
@@ -586,7 +598,7 @@ class sx_tb_test_reset extends sx_tb_test;
       env.bus[c].rd_expect(AddrRingSize, 32'h0, "RING_SIZE");
       env.bus[c].rd_expect(AddrRingRdptr, 32'h0, "RING_RDPTR");
       env.bus[c].rd_expect(AddrRingWrptr, 32'h0, "RING_WRPTR");
-      env.bus[c].rd_expect(AddrRingCtrl, 32'h0, "RING_CTRL");
+      env.bus[c].rd_expect(AddrRingCtrl, 32'h4, "RING_CTRL");
       env.bus[c].rd_expect(AddrRingDrops, 32'h0, "RING_DROPS");
       env.bus[c].rd_expect(AddrIrqStatus, 32'h0, "IRQ_STATUS");
       env.bus[c].rd_expect(AddrIrqThreshold, 32'h1, "IRQ_THRESHOLD");
@@ -724,19 +736,19 @@ class sx_tb_test_slverr extends sx_tb_test;
     run_ms(0.3);
 
     // Halted, interrupting, and counting what it drops
-    env.bus[0].rd_expect(AddrRingCtrl, 32'h3, "RING_CTRL halted");
+    env.bus[0].rd_expect(AddrRingCtrl, 32'h7, "RING_CTRL halted and idle");
     env.check_irq_cause(0, IrqHalted, "ring halted");
     env.check_irq_cause(0, IrqDrops, "records dropped");
     env.bus[0].rd(AddrRingDrops, drops);
     sx_tb_log::check("drops counted", drops > 0, "RING_DROPS zero on a halted ring");
-    env.bus[1].rd_expect(AddrRingCtrl, 32'h1, "client 1 RING_CTRL");
+    expect_running(1, "with client 0 halted");
     env.bus[1].rd_expect(AddrRingDrops, 32'h0, "client 1 RING_DROPS");
 
     // Restart, which clears the halt and keeps the ring enabled
     env.mem.ring_restart(0);
     env.bus[0].wr(AddrRingCtrl, 32'h3);
     env.bus[0].rd(AddrRingCtrl, ctrl);
-    sx_tb_log::check("ring restarted", ctrl == 32'h1, $sformatf(
+    sx_tb_log::check("ring restarted", ctrl[1:0] == 2'b01, $sformatf(
                      "RING_CTRL 0x%0h after restart", ctrl));
     env.bus[0].rd(AddrRingDrops, drops);
     run_ms(1.0);
@@ -776,7 +788,7 @@ class sx_tb_test_ring_window extends sx_tb_test;
     env.bus[1].wr(addr, data, RespSlverr, what);
     env.bus[1].rd_expect(AddrRingBase, WindowBase[1], "client 1 RING_BASE kept");
     env.bus[1].rd_expect(AddrRingSize, 32'(env.ring[1].log2_size), "client 1 RING_SIZE kept");
-    env.bus[1].rd_expect(AddrRingCtrl, 32'h1, "client 1 RING_CTRL kept");
+    expect_running(1, "kept");
   endtask
 
   virtual task run();

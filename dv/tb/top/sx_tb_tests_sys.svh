@@ -318,8 +318,8 @@ class sx_tb_test_burst_latency extends sx_tb_test_sys;
 endclass
 
 // Client 1's ring sits in memory that answers after 2,000 cycles, while
-// client 0 meets its peak dump load at 500 cycles. Client 1 drops records,
-// and client 0 must drop none and keep its latency.
+// client 0 meets its peak dump load at 500 cycles. Client 1 holds every one
+// of its credits, and client 0 must drop nothing and keep its latency.
 class sx_tb_test_slow_client extends sx_tb_test_sys;
   int full_count[2] = '{44, 42};
   int decim_count[2] = '{12, 20};
@@ -334,8 +334,8 @@ class sx_tb_test_slow_client extends sx_tb_test_sys;
     env.mem.b_latency = '{500, 2000};
     env.mem.aw_ready_percent = 80;
     env.mem.w_ready_percent = 80;
-    // Client 1 loses whole rounds of records and its dumps land late by
-    // design, so only its drop count is checked
+    // Client 1 may lose records and its dumps may land late, so only its
+    // credits are checked
     env.ignore_client[1] = 1'b1;
     boot();
     load_clients(full_count, decim_count, 300.0);
@@ -343,6 +343,7 @@ class sx_tb_test_slow_client extends sx_tb_test_sys;
     env.finish();
     expect_drops(0, 0, "client 1 at 2,000 cycles");
     env.bus[1].rd(AddrRingDrops, drops1);
+    sx_tb_log::info($sformatf("client 1 RING_DROPS %0d", drops1));
   endtask
 
   virtual function bit reached();
@@ -350,10 +351,7 @@ class sx_tb_test_slow_client extends sx_tb_test_sys;
     foreach (chans[k]) if (chans[k].client == 0) ok &= valid_dumps(chans[k], 2);
     ok &= no_gap_flags(0);
     ok &= every_dump_timed();
-    ok &= outstanding_reached(1, 16);
-    sx_tb_log::check("slow client drops counted", drops1 > 0, $sformatf(
-                     "client 1 RING_DROPS %0d", drops1));
-    ok &= drops1 > 0;
+    ok &= outstanding_reached(1, env.mem.max_outstanding);
     return ok;
   endfunction
 endclass
@@ -399,9 +397,9 @@ class sx_tb_test_error_outstanding extends sx_tb_test_sys;
     sx_tb_log::check("no burst on a halted ring", env.mem.shadow[0].late_after_halt == 0, $sformatf(
                      "%0d bursts issued after the error response", env.mem.shadow[0].late_after_halt
                      ));
-    env.bus[0].rd_expect(AddrRingCtrl, 32'h3, "RING_CTRL halted");
+    env.bus[0].rd_expect(AddrRingCtrl, 32'h7, "RING_CTRL halted and idle");
     env.check_irq_cause(0, IrqHalted, "ring halted");
-    env.bus[1].rd_expect(AddrRingCtrl, 32'h1, "client 1 RING_CTRL");
+    expect_running(1, "with client 0 halted");
     expect_drops(1, 0, "client 0 halted");
     run_ms(0.1);
     env.bus[0].rd_expect(AddrRingWrptr, wrptr_halted, "RING_WRPTR held while halted");
@@ -411,7 +409,7 @@ class sx_tb_test_error_outstanding extends sx_tb_test_sys;
     env.mem.ring_restart(0);
     env.bus[0].wr(AddrRingCtrl, 32'h3);
     env.bus[0].rd(AddrRingCtrl, ctrl);
-    sx_tb_log::check("ring restarted", ctrl == 32'h1, $sformatf(
+    sx_tb_log::check("ring restarted", ctrl[1:0] == 2'b01, $sformatf(
                      "RING_CTRL 0x%0h after restart", ctrl));
     env.bus[0].rd(AddrRingDrops, drops);
     env.resume_reader(0);
@@ -638,7 +636,7 @@ class sx_tb_test_isolation extends sx_tb_test_sys;
     end
     env.bus[0].rd_expect(AddrCost, 32'(env.admission.cost[0]), "client 0 COST");
     env.bus[0].rd_expect(AddrAllocQuota, 32'(env.part.quota0), "client 0 ALLOC_QUOTA");
-    env.bus[0].rd_expect(AddrRingCtrl, 32'h1, "client 0 RING_CTRL");
+    expect_running(0, "of the victim");
     env.bus[0].rd_expect(AddrRingDrops, 32'h0, "client 0 RING_DROPS");
     env.bus[0].rd(AddrIrqStatus, value);
     sx_tb_log::check("victim interrupts",

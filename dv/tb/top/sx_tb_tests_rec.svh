@@ -260,6 +260,7 @@ class sx_tb_test_rec_ticks extends sx_tb_test_rec_load;
   sx_tb_tick_driver ticks;
   int tick_count = 3;
   int peak_dumps[2];
+  int crossed[2];
 
   function new(sx_tb_vifs vifs, longint seed, string name, int weight0, int weight1);
     super.new(vifs, seed, name);
@@ -287,9 +288,33 @@ class sx_tb_test_rec_ticks extends sx_tb_test_rec_load;
             "  client %0d tick %0d in round %0d, %0d of the client's dumps in it and the one before",
             c, plan.first_number + k, block, here);
         if (k == 0 || here < peak_dumps[c]) peak_dumps[c] = here;
+        crossed[c] += crossing(c, plan.first_number + k);
       end
     end
   endtask
+
+  // Raw records of the other client whose last beat falls between the
+  // first and the last record of one of the client's tick batches
+  function int crossing(int client, longint number);
+    longint first = -1;
+    longint last = -1;
+    int count = 0;
+    foreach (env.ring[client].records[r]) begin
+      sx_tb_record rec = env.ring[client].records[r];
+      if (rec.kind() != RecTick || rec.tick_number() != number) continue;
+      if (first < 0 || rec.written_cycle < first) first = rec.written_cycle;
+      if (rec.written_cycle > last) last = rec.written_cycle;
+    end
+    foreach (env.ring[1-client].records[r]) begin
+      sx_tb_record rec = env.ring[1-client].records[r];
+      if (rec.kind() == RecRawDump && rec.written_cycle >= first && rec.written_cycle <= last)
+        count++;
+    end
+    $display(
+        "  client %0d tick %0d written over cycles %0d to %0d, %0d raw records of the other client in between",
+        client, number, first, last, count);
+    return count;
+  endfunction
 
   virtual function bit reached();
     bit ok = super.reached();
@@ -536,9 +561,7 @@ class sx_tb_test_rec_halt extends sx_tb_test_rec_load;
     env.bus[0].rd(AddrRingWrptr, wrptr);
     sx_tb_log::check("write pointer at the error", wrptr == 32'(error_issue), $sformatf(
                      "RING_WRPTR %0d after an error on burst %0d", wrptr, error_issue));
-    env.bus[1].rd(AddrRingCtrl, ctrl);
-    sx_tb_log::check("other ring running", ctrl[1:0] == 2'b01, $sformatf(
-                     "client 1 RING_CTRL 0x%0h with client 0 halted", ctrl));
+    expect_running(1, "with client 0 halted");
 
     // Every burst back, nothing committed after the error
     while (env.mem.outstanding[0] > 0) @(posedge vifs.ctl.clk);

@@ -1,9 +1,9 @@
 // Span advance of one channel and the modulo reductions every visit needs.
-// Three pipelined multiply stages give the code position, carrier phase and
-// frequency after K blocks, then radix-8 dividers reduce the code position
-// modulo L and D, with the secondary index reduced digit by digit as the
-// quotient of T / L comes out. Without a span only the small reductions run
-// (chip mod D and the slew modulo L and D), and done_o follows start_i by
+// Four pipelined multiply and add stages give the code position, carrier
+// phase and frequency after K blocks, then radix-8 dividers reduce the code
+// position modulo L and D, with the secondary index reduced digit by digit as
+// the quotient of T / L comes out. Without a span only the small reductions
+// run (chip mod D and the slew modulo L and D), and done_o follows start_i by
 // seven cycles instead of fifteen. A span also adds the boundaries it crossed
 // to the epoch count and, saturating, to the skipped count.
 
@@ -59,10 +59,10 @@ module sx_corr_span
 
   typedef enum logic [2:0] {
     SpanIdle,
+    SpanPartial,
     SpanMultiply,
     SpanSum,
     SpanAdd,
-    SpanLoad,
     SpanDivide,
     SpanFinal
   } span_state_e;
@@ -111,11 +111,29 @@ module sx_corr_span
   logic [NumHighProducts-1:0][BlocksHighW-1:0] blocks_high_rep_q;
   logic [NumCodeProducts-1:0][RateLowW-1:0] rate_low_rep_q;
   logic [NumCodeProducts-1:0][RateHighW-1:0] rate_high_rep_q;
+  logic [NumCodeProducts-1:0][15:0] carr_rate_low_rep_q;
+  logic [NumCodeProducts-1:0][15:0] carr_rate_high_rep_q;
   logic [15:0] step_ll_rep_q;
   logic [9:0] step_lh_rep_q;
   logic [9:0] step_hl_rep_q;
 
   // Partial products
+  // A 16 x 16 multiply fills a whole cycle, so every product with sixteen
+  // bits of K is formed from the two bytes of K and added up a cycle later.
+  localparam int unsigned ByteW = 8;
+
+  logic [23:0] kc_ll_low_q;
+  logic [23:0] kc_ll_high_q;
+  logic [18:0] kc_lh_low_q;
+  logic [18:0] kc_lh_high_q;
+  logic [23:0] ks_ll_low_q;
+  logic [17:0] ks_ll_high_q;
+  logic [23:0] kr_ll_low_q;
+  logic [23:0] kr_ll_high_q;
+  logic signed [24:0] kr_lh_low_q;
+  logic signed [24:0] kr_lh_high_q;
+
+  // Products
   logic [31:0] kc_ll_q;
   logic [26:0] kc_lh_q;
   logic [23:0] kc_hl_q;
@@ -136,7 +154,8 @@ module sx_corr_span
   logic signed [33:0] freq_b_q;
 
   // Span results before reduction
-  logic [PositionW-1:0] position_q;
+  logic [PositionW-1:0] position;
+  logic [CodeFracW-1:0] position_frac_q;
   logic [CarrPhaseW-1:0] phase_q;
   logic [CarrFreqW-1:0] freq_q;
 
@@ -200,7 +219,7 @@ module sx_corr_span
 
   // Control
   assign small_load = state_q == SpanIdle && start_i;
-  assign big_load = state_q == SpanLoad;
+  assign big_load = state_q == SpanAdd;
   assign small_done = chip_div_done && slew_len_done && slew_dump_done;
 
   always_comb begin
@@ -208,13 +227,13 @@ module sx_corr_span
     unique case (state_q)
       SpanIdle: begin
         if (start_i) begin
-          state_d = span_i ? SpanMultiply : SpanDivide;
+          state_d = span_i ? SpanPartial : SpanDivide;
         end
       end
+      SpanPartial: state_d = SpanMultiply;
       SpanMultiply: state_d = SpanSum;
       SpanSum: state_d = SpanAdd;
-      SpanAdd: state_d = SpanLoad;
-      SpanLoad: state_d = SpanDivide;
+      SpanAdd: state_d = SpanDivide;
       SpanDivide: begin
         if (small_done && (!span_i || (len_div_done && dump_div_done))) begin
           state_d = SpanFinal;
@@ -264,6 +283,17 @@ module sx_corr_span
     end
   end
 
+  // The same for R
+  for (genvar product = 0; product < NumCodeProducts; product++) begin : gen_carr_rate_rep
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (small_load) begin
+        carr_rate_low_rep_q[product]  <= carr_rate_i[15:0];
+        carr_rate_high_rep_q[product] <= carr_rate_i[31:16];
+      end
+    end
+  end
+
   // One copy of S for each phase multiply
   (* keep *)
   always_ff @(posedge clk_i) begin
@@ -286,21 +316,51 @@ module sx_corr_span
     end
   end
 
-  // Multiply stage
+  // Signed operands of the R products
+  logic signed [ByteW:0] kr_lh_blocks_low;
+  logic signed [ByteW:0] kr_lh_blocks_high;
+  logic signed [BlocksHighW:0] kr_hh_blocks;
+  logic signed [15:0] kr_lh_rate;
+  logic signed [15:0] kr_hh_rate;
+
+  assign kr_lh_blocks_low = {1'b0, blocks_low_rep_q[LowKrLh][ByteW-1:0]};
+  assign kr_lh_blocks_high = {1'b0, blocks_low_rep_q[LowKrLh][BlocksLowW-1:ByteW]};
+  assign kr_hh_blocks = {1'b0, blocks_high_rep_q[HighKrHh]};
+  assign kr_lh_rate = carr_rate_high_rep_q[0];
+  assign kr_hh_rate = carr_rate_high_rep_q[1];
+
+  // Partial product stage
   always_ff @(posedge clk_i) begin
-    if (state_q == SpanMultiply) begin
-      kc_ll_q <= blocks_low_rep_q[LowKcLl] * rate_low_rep_q[0];
-      kc_lh_q <= blocks_low_rep_q[LowKcLh] * rate_high_rep_q[0];
+    if (state_q == SpanPartial) begin
+      kc_ll_low_q <= blocks_low_rep_q[LowKcLl][ByteW-1:0] * rate_low_rep_q[0];
+      kc_ll_high_q <= blocks_low_rep_q[LowKcLl][BlocksLowW-1:ByteW] * rate_low_rep_q[0];
+      kc_lh_low_q <= blocks_low_rep_q[LowKcLh][ByteW-1:0] * rate_high_rep_q[0];
+      kc_lh_high_q <= blocks_low_rep_q[LowKcLh][BlocksLowW-1:ByteW] * rate_high_rep_q[0];
       kc_hl_q <= blocks_high_rep_q[HighKcHl] * rate_low_rep_q[1];
       kc_hh_q <= blocks_high_rep_q[HighKcHh] * rate_high_rep_q[1];
-      ks_ll_q <= PhaseProductW'(blocks_low_rep_q[LowKsLl] * step_ll_rep_q);
+      ks_ll_low_q <= blocks_low_rep_q[LowKsLl][ByteW-1:0] * step_ll_rep_q;
+      // Only the low 26 bits of K S are kept, so 18 bits of the upper byte do
+      ks_ll_high_q <= 18'(blocks_low_rep_q[LowKsLl][BlocksLowW-1:ByteW] * step_ll_rep_q);
       // The cross terms of K S only reach bits 25:16, so ten bits of each do
       ks_lh_q <= 10'(blocks_low_rep_q[LowKsLh][9:0] * step_lh_rep_q);
       ks_hl_q <= 10'(blocks_high_rep_q[HighKsHl] * step_hl_rep_q);
-      kr_ll_q <= blocks_low_rep_q[LowKrLl] * carr_rate_i[15:0];
-      kr_lh_q <= $signed({1'b0, blocks_low_rep_q[LowKrLh]}) * $signed(carr_rate_i[31:16]);
-      kr_hl_q <= blocks_high_rep_q[HighKrHl] * carr_rate_i[15:0];
-      kr_hh_q <= $signed({1'b0, blocks_high_rep_q[HighKrHh]}) * $signed(carr_rate_i[31:16]);
+      kr_ll_low_q <= blocks_low_rep_q[LowKrLl][ByteW-1:0] * carr_rate_low_rep_q[0];
+      kr_ll_high_q <= blocks_low_rep_q[LowKrLl][BlocksLowW-1:ByteW] * carr_rate_low_rep_q[0];
+      kr_lh_low_q <= kr_lh_blocks_low * kr_lh_rate;
+      kr_lh_high_q <= kr_lh_blocks_high * kr_lh_rate;
+      kr_hl_q <= blocks_high_rep_q[HighKrHl] * carr_rate_low_rep_q[1];
+      kr_hh_q <= kr_hh_blocks * kr_hh_rate;
+    end
+  end
+
+  // Multiply stage: the bytes of K put together
+  always_ff @(posedge clk_i) begin
+    if (state_q == SpanMultiply) begin
+      kc_ll_q <= 32'(kc_ll_low_q) + (32'(kc_ll_high_q) << ByteW);
+      kc_lh_q <= 27'(kc_lh_low_q) + (27'(kc_lh_high_q) << ByteW);
+      ks_ll_q <= PhaseProductW'(ks_ll_low_q) + (PhaseProductW'(ks_ll_high_q) << ByteW);
+      kr_ll_q <= 32'(kr_ll_low_q) + (32'(kr_ll_high_q) << ByteW);
+      kr_lh_q <= 33'(kr_lh_low_q) + (33'(kr_lh_high_q) <<< ByteW);
     end
   end
 
@@ -316,9 +376,13 @@ module sx_corr_span
   end
 
   // Add stage: code position T * 2^32 + f, phase and frequency after the span
+  // The dividers load T straight from the add, which saves a cycle over
+  // registering it first.
+  assign position = code_a_q + (PositionW'(code_b_q) << 24);
+
   always_ff @(posedge clk_i) begin
     if (state_q == SpanAdd) begin
-      position_q <= code_a_q + (PositionW'(code_b_q) << 24);
+      position_frac_q <= position[CodeFracW-1:0];
       phase_q <= carr_phase_i + (decim_i ? {ks_q, 6'b0} : {ks_q[23:0], 8'b0});
       freq_q <= freq_a_q + (CarrFreqW'(freq_b_q) <<< 16);
     end
@@ -391,7 +455,7 @@ module sx_corr_span
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .load_i       (big_load),
-      .dividend_i   (position_q[PositionW-1:CodeFracW]),
+      .dividend_i   (position[PositionW-1:CodeFracW]),
       .divisor_i    (len),
       .step_i       (1'b0),
       .digit_i      (3'b0),
@@ -410,7 +474,7 @@ module sx_corr_span
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .load_i       (big_load),
-      .dividend_i   (position_q[PositionW-1:CodeFracW]),
+      .dividend_i   (position[PositionW-1:CodeFracW]),
       .divisor_i    (dump_len),
       .step_i       (1'b0),
       .digit_i      (3'b0),
@@ -456,7 +520,7 @@ module sx_corr_span
       slew_mod_dump_q  <= slew_mod_dump;
       if (span_i) begin
         chip_q <= ChipW'(len_remainder);
-        frac_q <= position_q[CodeFracW-1:0];
+        frac_q <= position_frac_q;
         sec_q <= SecW'(sec_sum >= sec_len ? sec_sum - sec_len : sec_sum);
         chip_mod_dump_q <= ChipW'(dump_remainder);
         carr_phase_q <= phase_q;
@@ -524,7 +588,8 @@ module sx_corr_span
                            ({span_i, decim_i, blocks_i, code_rate_i, chip_i, frac_i, sec_i,
                              prim_len_m1_i, sec_len_m1_i, dump_len_m1_i, carr_phase_i, carr_freq_i,
                              carr_rate_i, slew_chips_i, epoch_i, skipped_i}))
-  `SX_ASSERT(SpanDoneBound, state_q == SpanMultiply |-> ##13 state_q == SpanFinal)
+  `SX_ASSERT(SpanDoneBound, state_q == SpanPartial |-> ##14 done_o)
+  `SX_ASSERT(ShortDoneBound, state_q == SpanIdle && start_i && !span_i |-> ##7 done_o)
   `SX_ASSERT_KNOWN(DoneKnown, done_o)
 
 endmodule

@@ -71,18 +71,47 @@ module sx_corr_acc
     logic clamped;
   } sat_result_t;
 
+  // The sum is only SumW bits wide, so the upper part of the accumulator just
+  // moves by -1, 0 or +1. We add the low part alone and pick the upper part
+  // by its carry, which keeps a 24-bit carry chain out of the cycle. The
+  // upper candidates are formed bit by bit, because synthesis would merge a
+  // +1 and a -1 into one adder behind the select.
+  localparam int unsigned HighW = AccW - SumW;
+  localparam logic [HighW-1:0] HighMax = {1'b0, {(HighW - 1) {1'b1}}};
+  localparam logic [HighW-1:0] HighMin = {1'b1, {(HighW - 1) {1'b0}}};
+
   function automatic sat_result_t saturating_add(acc_t acc, sum_t addend);
-    logic signed [AccW:0] wide;
-    wide = (AccW + 1)'(acc) + (AccW + 1)'(addend);
-    if (wide[AccW] != wide[AccW-1]) begin
-      return
-      '{
-          value: wide[AccW] ? {1'b1, {(AccW - 1) {1'b0}}} : {1'b0, {(AccW - 1) {1'b1}}},
-          clamped: 1'b1
-      }
-      ;
+    logic [SumW:0] low;
+    logic [HighW-1:0] high;
+    logic [HighW-1:0] high_up;
+    logic [HighW-1:0] high_down;
+    logic ones_below;
+    logic zeros_below;
+    logic up;
+    logic down;
+
+    low = {1'b0, acc[SumW-1:0]} + {1'b0, addend};
+    high = acc[AccW-1:SumW];
+
+    // Upper part plus and minus one
+    ones_below = 1'b1;
+    zeros_below = 1'b1;
+    for (int unsigned position = 0; position < HighW; position++) begin
+      high_up[position] = high[position] ^ ones_below;
+      high_down[position] = high[position] ^ zeros_below;
+      ones_below = ones_below && high[position];
+      zeros_below = zeros_below && !high[position];
     end
-    return '{value: wide[AccW-1:0], clamped: 1'b0};
+
+    up   = low[SumW] && !addend[SumW-1];
+    down = !low[SumW] && addend[SumW-1];
+    if (up && high == HighMax) begin
+      return '{value: {1'b0, {(AccW - 1) {1'b1}}}, clamped: 1'b1};
+    end
+    if (down && high == HighMin) begin
+      return '{value: {1'b1, {(AccW - 1) {1'b0}}}, clamped: 1'b1};
+    end
+    return '{value: {up ? high_up : down ? high_down : high, low[SumW-1:0]}, clamped: 1'b0};
   endfunction
 
   // Lane products, split by epoch side

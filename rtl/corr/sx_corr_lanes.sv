@@ -200,17 +200,52 @@ module sx_corr_lanes
     end
   end
 
+  logic [LanesPerWord-1:0][CarrPhaseW-1:0] phase_start;
+  logic [LanesPerWord-1:0][CarrPhaseW-1:0] phase_next;
+  logic [LanesPerWord-1:0][  RunFracW-1:0] frac_start;
+  logic [LanesPerWord-1:0][  RunFracW-1:0] frac_next;
+
+  for (genvar lane = 0; lane < LanesPerWord; lane++) begin : gen_lane_add
+    sx_corr_add #(
+        .Width(CarrPhaseW)
+    ) u_phase_start (
+        .a_i  (carr_phase_i),
+        .b_i  (phase_offset_q[lane]),
+        .sum_o(phase_start[lane])
+    );
+
+    sx_corr_add #(
+        .Width(CarrPhaseW)
+    ) u_phase_next (
+        .a_i  (phase_q[lane]),
+        .b_i  (phase_advance_q),
+        .sum_o(phase_next[lane])
+    );
+
+    sx_corr_add #(
+        .Width(RunFracW)
+    ) u_frac_start (
+        .a_i  (run_frac_t'(code_frac_i)),
+        .b_i  (run_frac_t'(frac_offset_q[lane])),
+        .sum_o(frac_start[lane])
+    );
+
+    sx_corr_add #(
+        .Width(RunFracW)
+    ) u_frac_next (
+        .a_i  (frac_q[lane]),
+        .b_i  (frac_advance_q),
+        .sum_o(frac_next[lane])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      for (int lane = 0; lane < LanesPerWord; lane++) begin
-        phase_q[lane] <= carr_phase_i + phase_offset_q[lane];
-        frac_q[lane]  <= run_frac_t'(code_frac_i) + run_frac_t'(frac_offset_q[lane]);
-      end
+      phase_q <= phase_start;
+      frac_q  <= frac_start;
     end else if (advance_i) begin
-      for (int lane = 0; lane < LanesPerWord; lane++) begin
-        phase_q[lane] <= phase_q[lane] + phase_advance_q;
-        frac_q[lane]  <= frac_q[lane] + frac_advance_q;
-      end
+      phase_q <= phase_next;
+      frac_q  <= frac_next;
     end
   end
 

@@ -8,7 +8,7 @@ module tb_corr_prep;
   import tb_corr_prep_pkg::*;
 
   localparam int unsigned HalfPeriod = 5000;
-  localparam int unsigned VisitPeriod = 36;
+  localparam int unsigned VisitPeriod = 34;
   localparam int unsigned LatencyTarget = 40;
   localparam int unsigned HostWaitBound = 64;
 
@@ -614,12 +614,15 @@ module tb_corr_prep;
   endtask
 
   // Worst case for latency and rate: a span, wrap in both windows, three
-  // secondary words, back to back with one take per visit period
+  // secondary words, back to back with one take per visit period. Half of
+  // them are decimated groups, whose span covers whole groups.
   function automatic visit_t slow_visit();
     visit_t v;
+    int m;
     v = random_visit(ring, part);
     v.init = 1'b0;
-    v.cfg.decim = 1'b0;
+    v.cfg.decim = chance(50);
+    m = v.cfg.decim ? 4 : 1;
     v.cfg.prim_len_m1 = ChipW'(1024);
     v.cfg.dump_len_m1 = ChipW'(40);
     v.cfg.sec_len_m1 = SecW'(64);
@@ -632,7 +635,7 @@ module tb_corr_prep;
     v.nco.code_chip = ChipW'(992);
     v.nco.sec_index = SecW'(64);
     v.block = block_t'(ring.fill - 1);
-    v.nco.next_block = block_t'(ring.fill - 1 - $urandom_range(1, 1000));
+    v.nco.next_block = block_t'(ring.fill - m - m * $urandom_range(1, 1000));
     return v;
   endfunction
 

@@ -321,3 +321,43 @@ writeback    dumps, tick latch and the NCO state written back to the scheduler
 
 The scheduler never issues a visit for a channel whose previous visit has not
 written back, so the NCO state a visit reads is always the latest.
+
+Span pipeline
+~~~~~~~~~~~~~
+
+The span advance (``sx_corr_span``) is pipelined so that no multiply shares a
+cycle with anything else. At the slow corner a 16 x 16 multiply takes most of
+a cycle, so every product with the low 16 bits of ``K`` is formed from the two
+bytes of ``K``. The byte products are registered, and the next stage adds
+them. The dividers take ``T`` straight from the last add and retire three
+quotient bits a cycle. The secondary index is reduced as the quotient digits
+of ``T / L`` come out, and its last digit lands a cycle after the divider's,
+so the results are registered a cycle after the done flags.
+
+=======  ============================================================
+cycle    work
+=======  ============================================================
+0        start: operands and their copies registered, small
+         reductions (``c0 mod D``, slew modulo ``L`` and ``D``) start
+1        byte products of ``K`` with ``Cs``, ``S`` and ``R``
+2        byte products added
+3        partial sums of the code position, phase and frequency
+4        code position, phase and frequency; the dividers load ``T``
+5 to 13  eight divider steps, then the done flags
+14       results registered
+15       done, the preparation takes the results
+=======  ============================================================
+
+Without a span only the small reductions run, and the results are ready 7
+cycles after the start. The span takes its 15 cycles whatever ``K`` is, so a
+decimated group after a gap costs no more than one block.
+
+In the worst case a visit with a span reaches the preparation's output
+register 21 cycles after it was accepted (24 for a void visit), and its code
+windows take at most 18 cycles more. The window reads of one visit overlap
+the arithmetic of the next, so the preparation needs about 22 cycles per
+visit, against the 34 cycles of full visits back to back. These counts are
+held by assertions (``SpanDoneBound`` in ``sx_corr_span``, ``PrepInBound``
+and ``WindowsInBound`` in ``sx_corr_prep``). The ``corr_prep`` bench takes a
+prepared visit every 34 cycles, half of them decimated groups after a span,
+and checks that the compute side never waits.

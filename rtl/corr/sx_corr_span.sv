@@ -588,6 +588,7 @@ module sx_corr_span
                            ({span_i, decim_i, blocks_i, code_rate_i, chip_i, frac_i, sec_i,
                              prim_len_m1_i, sec_len_m1_i, dump_len_m1_i, carr_phase_i, carr_freq_i,
                              carr_rate_i, slew_chips_i, epoch_i, skipped_i}))
+  `SX_ASSERT(SpanResultsHeld, state_q != SpanAdd |=> $stable({position_frac_q, phase_q, freq_q}))
   `SX_ASSERT(SpanDoneBound, state_q == SpanPartial |-> ##14 done_o)
   `SX_ASSERT(ShortDoneBound, state_q == SpanIdle && start_i && !span_i |-> ##7 done_o)
   `SX_ASSERT_KNOWN(DoneKnown, done_o)

@@ -5,8 +5,9 @@ The engine (``sx_corr``) correlates one channel over one block per visit. A
 full-rate visit takes the 256 raw samples of one block, and a decimated visit
 takes the 256 decimated samples of four consecutive blocks (a group). Each
 visit runs 32 compute cycles of eight lanes, one channel sample per lane, and
-four more cycles for the context swap, so the engine accepts a new visit at
-least every 36 cycles. A decimated channel that has just moved to another
+two more cycles for the context swap, so back to back the engine accepts a
+new visit every 34 cycles. The budgets count 36 cycles per visit and keep
+the other two as margin. A decimated channel that has just moved to another
 phase makes one short visit of one to three blocks, with 8, 16 or 24 compute
 cycles. The next visit's preparation (span advance, commands, code windows)
 runs while the current visit computes, and the current visit's writeback runs

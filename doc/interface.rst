@@ -859,8 +859,8 @@ The dump latency targets (7,168 cycles at full rate and 17,920 decimated) are
 counted from the core cycle in which the dump's last sample enters the core to
 the cycle in which the last W beat of its last record is accepted. The write
 response is not counted, because it belongs to the memory system. A block
-fill of 3,570 cycles and a round of 95 visits of 36 cycles leave 178 cycles,
-less than a 500-cycle response alone.
+fill of 3,570 cycles and a round of 95 visits at the budget's 36 cycles
+leave 178 cycles, less than a 500-cycle response alone.
 
 Memory windows
 ^^^^^^^^^^^^^^

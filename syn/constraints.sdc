@@ -11,31 +11,60 @@ set fe_clk_period 24438.0
 create_clock -name clk -period $clk_period [get_ports clk_i]
 if {[llength [get_ports -quiet fe_clk_i]] > 0} {
   create_clock -name fe_clk -period $fe_clk_period [get_ports fe_clk_i]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks fe_clk]
+}
+
+# Core clock latency
+# A unit's core ports are driven and read by flops of its neighbours, which
+# sit on a clock tree like its own. The mean insertion delay over the flops
+# of the sx_sched tree (make pnr) came to 447 ps at the slow corner and
+# 306 ps at the fast corner, so we refer the core ports to virtual clocks
+# that arrive that late. An input may be launched as early as the fast tree
+# (hold) or as late as the slow tree (setup). An output is captured at the
+# slow tree's delay, which is exact at the slow corner and pessimistic for
+# hold at the fast one. Until the tree is built, the real clock arrives at
+# the slow tree's delay too, so the setup figures before placement are the
+# same as without any latency.
+set clk_insertion_slow 445.0
+set clk_insertion_fast 305.0
+
+set_clock_latency $clk_insertion_slow [get_clocks clk]
+
+# Only a source latency survives set_propagated_clock on a virtual clock
+create_clock -name clk_launch -period $clk_period
+set_clock_latency -source -early $clk_insertion_fast [get_clocks clk_launch]
+set_clock_latency -source -late $clk_insertion_slow [get_clocks clk_launch]
+create_clock -name clk_capture -period $clk_period
+set_clock_latency -source $clk_insertion_slow [get_clocks clk_capture]
+
+if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  set_clock_groups -asynchronous -group [get_clocks {clk clk_launch clk_capture}] \
+    -group [get_clocks fe_clk]
 }
 
 # Port delays
 # Ports named fe_* belong to the front-end clock and all others to the core
-# clock. Resets are timed as data until placement buffers them.
+# clock. Resets are timed as data until placement buffers them. Each side of
+# a port gets 30% of the period for its logic and wire, and at least 5%,
+# which stands for the neighbour's clock-to-output and wire.
 set io_max_fraction 0.30
 set io_min_fraction 0.05
 
-proc sx_port_clock {port} {
+proc sx_port_clock {port core_clock} {
   if {[string match fe_* [get_full_name $port]] && [llength [get_clocks -quiet fe_clk]] > 0} {
     return fe_clk
   }
-  return clk
+  return $core_clock
 }
 
 foreach port [all_inputs -no_clocks] {
-  set clock [sx_port_clock $port]
+  set clock [sx_port_clock $port clk_launch]
   set period [get_property [get_clocks $clock] period]
   set_input_delay -max [expr {$period * $io_max_fraction}] -clock $clock $port
   set_input_delay -min [expr {$period * $io_min_fraction}] -clock $clock $port
 }
 
 foreach port [all_outputs] {
-  set clock [sx_port_clock $port]
+  set clock [sx_port_clock $port clk_capture]
   set period [get_property [get_clocks $clock] period]
   set_output_delay -max [expr {$period * $io_max_fraction}] -clock $clock $port
   set_output_delay -min [expr {$period * $io_min_fraction}] -clock $clock $port

@@ -6,7 +6,7 @@ load_design 1_synth.odb 1_synth.sdc
 set reports $::env(REPORTS_DIR)
 set design $::env(DESIGN_NAME)
 set groups {}
-foreach clock {clk fe_clk} {
+foreach clock {clk clk_launch clk_capture fe_clk} {
   if {[llength [get_clocks -quiet $clock]] > 0} {
     lappend groups $clock
   }
@@ -18,28 +18,59 @@ set sta_recovery_removal_checks_enabled 0
 
 # Cells and macros
 # Replicas of a fan-out register are named *_rep_q in the RTL and kept apart
-# in synthesis, so we count their flops by that name.
-set cells 0
-set flops 0
-set replicas 0
-array set macros {}
-foreach inst [[ord::get_db_block] getInsts] {
+# in synthesis, so we count their flops by that name. In the whole block each
+# figure is also split by unit, from the unit's instance name at the top.
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set units {}
+array set unit_seq {}
+foreach cell [get_cells *] {
+  set inst [sta::sta_to_db_inst $cell]
   set master [$inst getMaster]
+  set unit $design
+  if {$design eq "sx_top"} {
+    regexp {^u_(ingest|sched|corr|disc|loop|search|port)\W} [$inst getName] -> name
+    if {[info exists name]} {
+      set unit sx_$name
+      unset name
+    }
+  }
+  if {$unit ni $units} {
+    lappend units $unit
+    foreach count {cells flops replicas area} {
+      set ${count}($unit) 0
+    }
+  }
+  set area($unit) [expr {$area($unit) + [$master getWidth] * [$master getHeight] / double($dbu * $dbu)}]
   if {[$master isBlock]} {
-    incr macros([$master getName])
+    incr macros($unit,[$master getName])
+    lappend unit_seq($unit) $cell
   } else {
-    incr cells
+    incr cells($unit)
     if {[regexp {DFF|DHL|DLL} [$master getName]]} {
-      incr flops
+      incr flops($unit)
+      lappend unit_seq($unit) $cell
       if {[regexp {_rep_q([\\\[$]|$)} [$inst getName]]} {
-        incr replicas
+        incr replicas($unit)
       }
     }
   }
 }
-puts "$design: $cells standard cells, $flops flops, $replicas replica flops"
-foreach name [lsort [array names macros]] {
-  puts "$design: $macros($name) x $name"
+set total_cells 0
+set total_flops 0
+set total_replicas 0
+foreach unit [lsort $units] {
+  incr total_cells $cells($unit)
+  incr total_flops $flops($unit)
+  incr total_replicas $replicas($unit)
+  if {$unit ne $design} {
+    puts [format "%s: %s: %d standard cells, %d flops, %d replica flops, %.1f um^2 with macros" \
+      $design $unit $cells($unit) $flops($unit) $replicas($unit) $area($unit)]
+  }
+}
+puts "$design: $total_cells standard cells, $total_flops flops, $total_replicas replica flops"
+foreach key [lsort [array names macros]] {
+  lassign [split $key ,] unit name
+  puts "$design: [expr {$unit eq $design ? {} : "$unit: "}]$macros($key) x $name"
 }
 report_design_area
 
@@ -69,6 +100,30 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
 report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $reports/sta_hold.rpt
 report_check_types -max_slew -max_capacitance -violators > $reports/sta_limits.rpt
+
+# Paths between units
+# The worst path into each unit from the flops and macros of the others
+if {$design eq "sx_top"} {
+  set between_rpt $reports/sta_between_units.rpt
+  file delete $between_rpt
+  foreach unit [lsort $units] {
+    if {$unit eq $design} {
+      continue
+    }
+    set others {}
+    foreach other $units {
+      if {$other ne $unit && $other ne $design} {
+        lappend others {*}$unit_seq($other)
+      }
+    }
+    set from $others
+    set to $unit_seq($unit)
+    puts "$design: worst path from the other units into $unit"
+    report_checks -path_delay max -from $from -to $to -format summary
+    report_checks -path_delay max -from $from -to $to -fields {slew cap fanout} \
+      -digits 1 >> $between_rpt
+  }
+}
 
 set setup_slack [sta::worst_slack -max]
 puts [format "$design: worst setup slack %.1f ps, total negative %.1f ps" \

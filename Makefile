@@ -72,7 +72,7 @@ SYNTH_UNIT ?= sx_top
 SYNTH_FLOW = DESIGN_NAME=$(SYNTH_UNIT) TMPDIR=/tmp nice -n 15 $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/synth
 
-.PHONY: synth synth-units pnr
+.PHONY: synth synth-units pnr pnr-report
 
 synth:
 	$(SYNTH_FLOW) synth
@@ -89,6 +89,12 @@ PNR_UNIT ?= sx_ingest
 pnr:
 	DESIGN_NAME=$(PNR_UNIT) nice -n 15 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr
+
+# README row of a finished layout: size, cells, area, slack per corner, DRC, memory
+pnr-report:
+	DESIGN_NAME=$(PNR_UNIT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr \
+	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 
 # Gate-level simulation of the synthesized ingest: its unit bench in Verilator,
 # and a reset from X in Icarus with the platform's own four-state cells. The

@@ -19,7 +19,9 @@ set sta_recovery_removal_checks_enabled 0
 # Cells and macros
 # Replicas of a fan-out register are named *_rep_q in the RTL and kept apart
 # in synthesis, so we count their flops by that name. In the whole block each
-# figure is also split by unit, from the unit's instance name at the top.
+# figure is also split by unit, from the unit's instance name at the top. A
+# unit below the keep size is flattened into the top level, where its
+# generated cells lose their names, so only its named cells count for it.
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set units {}
 array set unit_seq {}
@@ -28,10 +30,11 @@ foreach cell [get_cells *] {
   set master [$inst getMaster]
   set unit $design
   if {$design eq "sx_top"} {
-    regexp {^u_(ingest|sched|corr|disc|loop|search|port)\W} [$inst getName] -> name
-    if {[info exists name]} {
+    if {[regexp {^u_(ingest|sched|corr|disc|loop|search|port)(\W)} [$inst getName] -> name separator]} {
       set unit sx_$name
-      unset name
+      if {$separator eq "/"} {
+        set kept($unit) 1
+      }
     }
   }
   if {$unit ni $units} {
@@ -62,10 +65,17 @@ foreach unit [lsort $units] {
   incr total_cells $cells($unit)
   incr total_flops $flops($unit)
   incr total_replicas $replicas($unit)
-  if {$unit ne $design} {
-    puts [format "%s: %s: %d standard cells, %d flops, %d replica flops, %.1f um^2 with macros" \
-      $design $unit $cells($unit) $flops($unit) $replicas($unit) $area($unit)]
+  if {$design ne "sx_top"} {
+    continue
+  } elseif {$unit eq $design} {
+    set place "top level and flattened units"
+  } elseif {[info exists kept($unit)]} {
+    set place $unit
+  } else {
+    set place "$unit, flattened into the top level, named cells only"
   }
+  puts [format "%s: %s: %d standard cells, %d flops, %d replica flops, %.1f um^2 with macros" \
+    $design $place $cells($unit) $flops($unit) $replicas($unit) $area($unit)]
 }
 puts "$design: $total_cells standard cells, $total_flops flops, $total_replicas replica flops"
 foreach key [lsort [array names macros]] {

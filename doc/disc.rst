@@ -457,19 +457,22 @@ after. The gain correction of ``peak_env`` takes three stages in the same
 way. Both results settle long before they are read, so the update still takes
 73 cycles.
 
-``make synth SYNTH_UNIT=sx_disc`` synthesizes the unit alone and times it at
-the slow corner before placement:
+``make synth-units`` synthesizes the unit alone and times it at the slow
+corner before placement:
 
 =====================  ==================================================
 figure                 value
 =====================  ==================================================
-cells                  94,127
+cells                  91,959
 flops                  13,654, of which 298 replicas
 macros                 27 ``fakeregfile_128x64``
-worst setup slack      +305.3 ps, from the queue's read pointer to a
+worst setup slack      +144.6 ps, from the queue's read pointer to a
                        channel's pending flag
-worst hold slack       +10.7 ps
 =====================  ==================================================
+
+That is short of the 175 ps margin. An earlier run of the same RTL, before
+the port delays moved to virtual clocks, gave +305.3 ps on the same path, so
+the path sits where synthesis runs scatter by more than 100 ps.
 
 Timing
 ------

@@ -80,8 +80,11 @@ carrier state at one sample index.
   interrupt causes for records, ring errors, ingest events, admission, search
   results, loss of lock and lost intervals, a LOST_INTERVALS counter per
   client, a record intake that queues two dumps per client at the engine's
-  pace, and a 64-bit AXI4 manager with 16 bursts outstanding per client,
-  in-order ring commits, halt on error and a weighted share of the bursts.
+  pace, and a 64-bit AXI4 manager with 40 bursts outstanding per client,
+  bursts every eight cycles with the next address sent during the current
+  beats, engine-side records ahead of tick records, in-order ring commits,
+  halt on error, a ring-idle status bit and a weighted share of the bursts
+  within each class.
 - Measurement tick: a start sample index and a period of at least 1 ms per
   client, issued when the tick's block is next to be posted, a wait mask of
   the client's enabled channels frozen there, one latch per channel in a
@@ -117,8 +120,9 @@ runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench
 builds with `make build TB=<name>`. `make synth` runs synthesis and
 slow-corner timing of the whole block, `make synth-units` of each unit alone,
 `make gls` simulates the synthesized ingest, `make pnr PNR_UNIT=<module>`
-lays out one unit, and `make coverage` measures line coverage over the test
-list.
+lays out one unit, `make pnr-report PNR_UNIT=<module>` prints that layout's
+row of the table below, and `make coverage` measures line coverage over the
+test list.
 
 ## Measured results
 
@@ -129,8 +133,14 @@ list.
 | worst full-rate and decimated dump latency at 94 units beside a maximal search job | 6,840 and 17,436 cycles | 7,168 and 17,920 | `make test` (sys_full_load_search) |
 | worst full-rate and decimated dump latency, ticks of both clients in the round where every channel dumps | 6,844 and 17,388 cycles, every tick record written | 7,168 and 17,920 | `make test` (sys_tick_peak) |
 | worst full-rate and decimated dump latency, 95-visit rounds at 32-chip dumps | 5,642 and 16,350 cycles | 7,168 and 17,920 | `make test` (trk_burst) |
-| worst full-rate and decimated dump latency at 94 units, N = 4 pilots writing two records per dump, short visits in the dumping rounds, 500-cycle write response | 6,973 and 17,539 cycles to the last write beat (7,473 and 18,039 to OKAY), no record dropped | 7,168 and 17,920 | `make test` (sys_rec_pace) |
-| two-record pilot dumps per client at the engine's tightest spacing (10 cycles), 500-cycle write responses | 16 dumps of each client, no record dropped | no drop | `make test` (port_unit) |
+| worst full-rate and decimated dump latency at 94 units, N = 4 pilots writing two records per dump, short visits in the dumping rounds, 500-cycle write response | 6,792 and 17,537 cycles to the last write beat (7,292 and 18,037 to OKAY), no record dropped | 7,168 and 17,920 | `make test` (sys_rec_pace) |
+| the same with every channel an N = 4 pilot | 6,769 and 17,598 cycles to the last write beat, no record dropped | 7,168 and 17,920, no drop | `make test` (sys_rec_pace_all) |
+| every channel an N = 4 pilot with both clients' ticks in the dumping rounds, bus weights 1:1, 3:1 and 1:3, 500-cycle write response | 6,811 and 17,480, 6,807 and 17,595, 6,854 and 17,540 cycles to the last write beat, no record dropped, 354 tick records each | 7,168 and 17,920, no drop | `make test` (sys_rec_pilot_ticks_w11, _w31, _w13) |
+| one client with 90 N = 4 pilots and tracking records on, 500-cycle write response | 6,779 cycles to the last write beat, no record dropped | 7,168, no drop | `make test` (sys_rec_pilot90_trk) |
+| rings of 16 and 32 records under the pilot load | every drop counted (RING_DROPS matches the records missing) and gap-flagged, no unread record overwritten | every drop counted | `make test` (sys_rec_ring16, sys_rec_ring32) |
+| error response with every credit of a client outstanding, then a restart | nothing committed after the error, the lost slots rewritten, one gap flag, the other client untouched | as specified | `make test` (sys_rec_halt_restart, port_unit) |
+| two-record pilot dumps at visit pace (34 cycles), 95 of one client and then of both clients, with short visits 10 cycles apart, 500-cycle write responses | no record dropped | no drop | `make test` (port_unit) |
+| burst spacing from a full backlog | 32 bursts in 239 cycles, every address 8 cycles after the one before from the fourth on | 8 cycles | `make test` (port_unit) |
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
 | tick code phase of a decimated channel against a full-rate channel on one satellite, 4 ticks | below 0.000001 chip | 0.002 chip | `make test` (sys_tick_decim) |
 | records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,608 cycles) | 0 | `make test` (port_unit) |
@@ -148,8 +158,9 @@ list.
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst setup slack before placement at the slow corner, each unit synthesized alone | +47.7 ps (sx_disc), every unit in the table below | +175 ps | `make synth-units` |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | +144.6 ps (sx_disc, below the target), the other six units +200.8 ps or more, in the table below | +175 ps | `make synth-units` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and this release's changes and not rerun since | 98.5% | 90% | `make coverage` |
+| SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take | 4 of 4 proved, unbounded | all proved | `make formal` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 
@@ -165,24 +176,25 @@ jobs of a client.
 `make synth-units` synthesizes each unit alone through the ORFS flow with the
 RAM wrappers mapped to fakeram and fakeregfile macros, and times it at the
 slow corner before placement. Ports are budgeted at 30% of the period on each
-side, and the reset trees are built by gain-based buffering. Registers that
+side, and the reset trees are built by gain-based buffering. The port delays
+are referred to virtual clocks that carry a unit tree's insertion delay, for
+hold after the clock tree is built, and the real clock has the same ideal
+latency until then, so the latency cancels in these figures. Registers that
 fan out across a datapath (a sum token, a stage tag, a CORDIC direction) are
 copied per slice, named `*_rep_q` and kept through synthesis by `(* keep *)`
-on their `always_ff`, and the report counts them. Each figure was measured
-on a commit whose RTL of that unit is the same as in this release, except
-that the search queue's stage pricing, the record intake's dump queues, the
-lost-interval report and the hand-over's RATE step were merged after the
-runs of `sx_search`, `sx_port`, `sx_disc`, `sx_loop` and `sx_sched`.
+on their `always_ff`, and the report counts them. The figures below come
+from one run of `make synth-units` on the RTL of this release (cf13e5e),
+except where a row says otherwise.
 
-| unit | cells | flops | macros | replica flops | worst setup slack |
-|---|---|---|---|---|---|
-| sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps |
-| sx_sched | 39,675 | 5,928 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +185.5 ps |
-| sx_corr | 123,281 | 16,190 | 16 fakeram7_2048x39 | 320 | +76.0 ps |
-| sx_disc | 81,056 | 11,383 | 27 fakeregfile_128x64 | 298 | +47.7 ps |
-| sx_loop | 43,531 | 6,248 | 6 fakeregfile_128x64 | 0 | +228.9 ps |
-| sx_search | 125,189 | 18,251 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +92.0 ps |
-| sx_port | 43,781 | 7,864 | 2 fakeregfile_128x64 | 0 | +444.6 ps |
+| unit | cells | flops | macros | replica flops | worst setup slack | worst path |
+|---|---|---|---|---|---|---|
+| sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps | sample lane to the sample counter |
+| sx_sched | 39,689 | 5,928 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +306.2 ps | command owner to a decimated phase count |
+| sx_corr | 125,687 | 16,451 | 16 fakeram7_2048x39 | 352 | +286.1 ps | span rate copy to an 8 x 16 span product |
+| sx_disc | 91,959 | 13,654 | 27 fakeregfile_128x64 | 298 | +144.6 ps | update queue's read pointer to a channel's pending flag |
+| sx_loop | 43,221 | 6,256 | 6 fakeregfile_128x64 | 0 | +283.9 ps | loop multiplier operand to its partial product |
+| sx_search | 132,280 | 19,963 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +200.8 ps | bin offset of a pass set-up to its 7 x 16 product |
+| sx_port | 52,568 | 9,649 | 2 fakeregfile_128x64 | 0 | +361.5 ps | response ID to the ring write pointer |
 
 `make pnr PNR_UNIT=sx_ingest` laid out the sample ingest (9,643 cells and its
 ring macros) through the whole ASAP7 flow: every net routed, no router DRC
@@ -199,16 +211,19 @@ the known issues). No other unit has been laid out.
   (`search_share_w3_wait`, listed as failing). The round robin bounds to one
   maximal job only the start of a job queued by a client with nothing else
   queued or running.
-- With every channel an N = 4 pilot writing raw records, each client makes
-  about 50 two-record dumps per round, more than the 16 to 24 that its 16
-  bus credits and record FIFO absorb at a 500-cycle write response, so
-  records are dropped, counted and gap-flagged (`sys_rec_pace_all`, 686 and
-  662 records). One-record dumps on every visit, and 16 two-record dumps of a
-  client per round, are carried without a drop.
 - Measured to the OKAY response instead of the last write beat, the last
-  full-rate dumps of a worst-aligned 95-visit round land up to 7,473 cycles
-  after their last sample at a 500-cycle response (`sys_rec_pace`). The
-  targets are specified at the last write beat, where they hold.
+  full-rate dumps of a worst-aligned 95-visit round land up to 7,354 cycles
+  after their last sample at a 500-cycle response
+  (`sys_rec_pilot_ticks_w13`). The targets are specified at the last write
+  beat, where they hold.
+- In the pilot-load tests with ticks, each tick batch goes out over about
+  1,000 cycles and meets only 0 to 12 raw records of the other client, so a
+  whole batch landing during the other client's pilot run is exercised only
+  in part. The tests print the overlap and do not require a minimum. The
+  halt test runs the failing client at a 2,000-cycle response, because at
+  500 cycles the engine's pace never fills all 40 credits.
+- The record path's new logic (credits, eight-cycle bursts, classes, the idle
+  bit) has no planted fault in the mutant table yet.
 - `sys_search_fair200` and `sys_search_fair200_w3` (`make test-long`) fail.
   The two clients take turns, so every job recaptures its snapshot, and 200
   jobs of the victim need about 3.3 s of simulated time. The listed runs stop
@@ -230,36 +245,45 @@ the known issues). No other unit has been laid out.
   the code loop has settled.
 - The hand-over writes secondary index 0 and carrier phase 0, because the
   search estimates neither.
-- The discriminator tells a channel's waiting interval from a newer one by a
-  3-bit count, so the stale-entry rule holds while fewer than eight intervals
-  of one channel wait at once (seven enables while the oldest still waits).
-- The documents give 36 cycles per visit, while a full visit back to back
-  takes 34 cycles in the RTL, so the budgets carry two cycles of margin per
-  visit that they do not state.
+- The admission proof names only channels 0 to 3 in its commands, the other
+  124 never enabled, because its induction step at full width did not
+  finish in 17 minutes. The asynchronous FIFO proof starts from one reset,
+  so a front-end reset alone in mid-run is covered by simulation only.
 - `make coverage` is not part of CI, because it repeats every test with
   instrumented builds and would double the time of a CI run. Its figure
   predates the measurement tick and this release's changes.
 - The hand-over tests, `sys_search_detect` and the code-error runs take 4 to
   8 minutes of one core each, because every search job at the top level
   captures an 8 ms snapshot.
-- Three units miss the 175 ps margin before placement: `sx_disc` at
-  +47.7 ps (the discriminator's gain multiply), `sx_corr` at +76.0 ps (a
-  16 x 16 span multiply in one stage) and `sx_search` at +92.0 ps (the
-  hand-over frequency, and the round robin's deficit spend at +157 ps in one
-  run). Their earlier worst paths (the sum token, the FFT's tag, the CORDIC
-  direction) were cut with kept replicas, and each unit had two attempts.
-  The same logic moves by about 100 ps between synthesis runs. The CORDIC
-  iteration forms both rotations and picks each slice by its own copy of the
-  sign, rather than taking two stages.
-- The whole block has not been synthesized on the final RTL (`make synth`),
-  so the paths between units are timed only against the 30% port budgets of
-  the unit runs. Only the sample ingest's synthesized netlist has been
-  simulated (`make gls`).
-- Only the sample ingest has been laid out. `make pnr PNR_UNIT=sx_sched`
-  (40,000 cells at the start of this release) stopped in clock tree
-  synthesis: at the fast corner 5,899 endpoints fed from the unit's inputs
-  and the register-file write data missed hold by up to 411 ps, and hold
-  repair reached its buffer limit. The unit's input delays are referred to
-  an ideal clock while its own flops see the propagated tree's insertion
-  delay, so the constraints need the launch-side latency of the neighbouring
-  units before the next attempt.
+- `sx_disc` misses the 175 ps margin before placement at +144.6 ps in the
+  `make synth-units` run of this release, on the update queue's read pointer
+  to a channel's pending flag (the stale-interval test). The same RTL gave
+  +305.3 ps on that path in a run before the port constraints moved to
+  virtual clocks. Its slow multiplies now take byte products over extra
+  stages, and the discriminator and loop updates keep their cycle counts.
+  `sx_search` meets the margin by only 26 ps (+200.8 ps, a 7 x 16 bin
+  offset multiply of the pass set-up), within the scatter between runs.
+  `sx_corr` keeps 32 kept copies of the carrier rate that the report does
+  not count, because synthesis names them after the wires they drive.
+- The whole block has not been synthesized on the final RTL. `make synth` ran
+  on the RTL before the record-path and timing changes of this release
+  (4c0f7fe): 510,161 cells, 71,405 flops, 692 replica flops and 92 macros,
+  a worst setup slack of -26.5 ps inside `sx_search` (queue state to the
+  round robin's spend cost, a path that the carry-select adds of the round
+  robin now shorten) and +653.7 ps as the worst path between units (tick
+  activity of `sx_port` into the scheduler's tick batch). The units below
+  20,000 cells (`sx_ingest`, `sx_sched`, `sx_loop`) are flattened there, so
+  their cell counts in that run are partial. Only the sample ingest's
+  synthesized netlist has been simulated (`make gls`).
+- Only the sample ingest has been laid out. The constraints now refer the
+  core ports to virtual clocks that carry the insertion delay of a unit's
+  clock tree (445 ps slow, 305 ps fast, measured on the tree of `sx_sched`),
+  so hold at the ports is judged against the neighbours' trees. With that,
+  `make pnr PNR_UNIT=sx_sched` (60,057 cells after buffering, 44.6%
+  utilization) passed clock tree synthesis and global route with no
+  overflow, at +2.5 ps setup at the slow corner and -7.5 ps hold at the fast
+  corner (35 endpoints, mostly outputs, before detailed route's repair), and
+  was killed for lack of memory in detailed route at 16.97 GB, with other
+  jobs beside it. A single latency per clock is pessimistic by about 140 ps
+  for hold at the fast corner's outputs and the slow corner's inputs.
+  `make pnr-report` has not yet read a finished layout.

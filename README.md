@@ -271,9 +271,9 @@ the known issues). No other unit has been laid out.
   a worst setup slack of -26.5 ps inside `sx_search` (queue state to the
   round robin's spend cost, a path that the carry-select adds of the round
   robin now shorten) and +653.7 ps as the worst path between units (tick
-  activity of `sx_port` into the scheduler's tick batch). The units below
-  20,000 cells (`sx_ingest`, `sx_sched`, `sx_loop`) are flattened there, so
-  their cell counts in that run are partial. Only the sample ingest's
+  activity of `sx_port` into the scheduler's tick batch). `sx_ingest`,
+  `sx_sched` and `sx_loop` fall below the flow's keep size there and are
+  flattened, so their cell counts in that run are partial. Only the sample ingest's
   synthesized netlist has been simulated (`make gls`).
 - Only the sample ingest has been laid out. The constraints now refer the
   core ports to virtual clocks that carry the insertion delay of a unit's

@@ -143,21 +143,12 @@ module sx_afifo #(
     return gray_to_bin(gray) - gray_to_bin(last_gray);
   endfunction
 
-  function automatic logic [PtrWidth-1:0] ones(logic [PtrWidth-1:0] value);
-    logic [PtrWidth-1:0] count;
-    count = '0;
-    for (int i = 0; i < PtrWidth; i++) begin
-      count = count + PtrWidth'(value[i]);
-    end
-    return count;
-  endfunction
-
-  `SX_ASSERT_CLK(RdCopyOneBitPerStep, ones(rd_gray_in_wr ^ $past(rd_gray_in_wr)) <= steps(
-                 rd_gray_in_wr, $past(rd_gray_in_wr)), wr_clk_i, wr_rst_ni)
+  `SX_ASSERT_CLK(RdCopyOneBitPerStep, PtrWidth'($countones(rd_gray_in_wr ^ $past(rd_gray_in_wr))
+                 ) <= steps(rd_gray_in_wr, $past(rd_gray_in_wr)), wr_clk_i, wr_rst_ni)
   `SX_ASSERT_CLK(RdCopyTrails, steps(rd_gray_q, rd_gray_in_wr) <= PtrWidth'(Depth), wr_clk_i,
                  wr_rst_ni)
-  `SX_ASSERT_CLK(WrCopyOneBitPerStep, ones(wr_gray_in_rd ^ $past(wr_gray_in_rd)) <= steps(
-                 wr_gray_in_rd, $past(wr_gray_in_rd)), rd_clk_i, rd_rst_ni)
+  `SX_ASSERT_CLK(WrCopyOneBitPerStep, PtrWidth'($countones(wr_gray_in_rd ^ $past(wr_gray_in_rd))
+                 ) <= steps(wr_gray_in_rd, $past(wr_gray_in_rd)), rd_clk_i, rd_rst_ni)
   `SX_ASSERT_CLK(WrCopyTrails, steps(wr_gray_q, wr_gray_in_rd) <= PtrWidth'(Depth), rd_clk_i,
                  rd_rst_ni)
 

@@ -188,7 +188,9 @@ clears in 7,000 to 10,000 cycles while the loop engine keeps up. The queue
 holds all 128 channels, and the sums stay in their RAM entry until the update
 stage has read them. A slow loop engine therefore delays results, and loses
 one only when a channel's next interval finishes before its previous one has
-been taken.
+been taken. The update stage and the stale test see a registered copy of the
+queue's head, so an interval that finds the queue empty waits one cycle
+longer, and each stale interval takes one cycle more to discard.
 
 Tap envelopes and prompt phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -121,10 +121,23 @@ module sx_disc_intake
     return trial >= len ? 5'(trial - len) : trial[4:0];
   endfunction
 
+  // Epoch nibbles
+  // A shift register hands out the nibbles, so the four steps start from a
+  // flop rather than from a select by the step count.
+  logic [EpochW-1:0] epoch_rest_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIdle) begin
+      epoch_rest_q <= slot_q[read_slot_q].epoch;
+    end else if (state_q == StMod) begin
+      epoch_rest_q <= epoch_rest_q << ModBitsPerCycle;
+    end
+  end
+
   // Four restoring steps, most significant bits first
   always_comb begin
     logic [ModBitsPerCycle-1:0] bits;
-    bits  = work_q.epoch[EpochW-1-ModBitsPerCycle*mod_count_q-:ModBitsPerCycle];
+    bits  = epoch_rest_q[EpochW-1-:ModBitsPerCycle];
     rem_d = rem_q;
     for (int step = ModBitsPerCycle - 1; step >= 0; step--) begin
       rem_d = mod_step(rem_d, bits[step], interval);
@@ -303,14 +316,13 @@ module sx_disc_intake
   // last turn while pending. Older ones were queued before an enable and are
   // stale, and so is the current one once an enable has cleared pending.
   finished_t queue_in;
+  finished_t queue_head;
+  logic queue_head_valid;
   logic queue_pop;
   logic [7:0] queue_count;
-  logic head_current;
 
-  assign queue_in     = '{chan: chan, turn: turn_q[chan], lost: dropped_q[chan]};
-  assign queue_pop    = done_valid_o && done_ready_i;
-  assign head_current = TurnW'(done_o.turn + 1'b1) == turn_q[done_o.chan];
-  assign done_stale_o = !head_current || !pending_q[done_o.chan];
+  assign queue_in  = '{chan: chan, turn: turn_q[chan], lost: dropped_q[chan]};
+  assign queue_pop = done_valid_o && done_ready_i;
 
   sx_fifo #(
       .Width($bits(finished_t)),
@@ -322,11 +334,55 @@ module sx_disc_intake
       .in_valid_i (push),
       .in_ready_o (queue_in_ready),
       .in_data_i  (queue_in),
-      .out_valid_o(done_valid_o),
-      .out_ready_i(done_ready_i),
-      .out_data_o (done_o),
+      .out_valid_o(queue_head_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
       .count_o    (queue_count)
   );
+
+  // Registered head
+  // The queue's read mux followed by the lookup of the head's channel left
+  // too little slack, so the stale test and the update stage see a copy of
+  // the head in flops. The copy is valid from the cycle after the queue shows
+  // the head until it is taken. Its channel is also kept one-hot, which turns
+  // the turn and pending lookups into AND-OR trees.
+  finished_t head_q;
+  logic head_valid_q;
+  logic [NumChannels-1:0] head_select_q;
+  logic [TurnW-1:0] head_next_turn_q;
+  logic [TurnW-1:0] head_chan_turn;
+  logic head_pending;
+  logic head_current;
+  logic taken_current;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= queue_head_valid && !queue_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q           <= queue_head;
+    head_select_q    <= NumChannels'(1) << queue_head.chan;
+    head_next_turn_q <= queue_head.turn + 1'b1;
+  end
+
+  always_comb begin
+    head_chan_turn = '0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      head_chan_turn |= turn_q[channel] & {TurnW{head_select_q[channel]}};
+    end
+  end
+
+  assign head_pending  = |(pending_q & head_select_q);
+  assign head_current  = head_next_turn_q == head_chan_turn;
+  assign taken_current = queue_pop && head_current && head_pending;
+
+  assign done_valid_o  = head_valid_q;
+  assign done_o        = head_q;
+  assign done_stale_o  = !head_current || !head_pending;
 
   // A disabled channel forgets its open interval and its lost flag
   logic [NumChannels-1:0] open_d;
@@ -353,8 +409,8 @@ module sx_disc_intake
     if (refused) begin
       dropped_d[chan] = 1'b1;
     end
-    if (queue_pop && head_current) begin
-      pending_d[done_o.chan] = 1'b0;
+    if (taken_current) begin
+      pending_d &= ~head_select_q;
     end
     open_d &= enabled_i;
     lost_d &= enabled_i;
@@ -425,6 +481,12 @@ module sx_disc_intake
   `SX_ASSERT(EntryFromOwnRead, state_q == StCheck |-> $past(ram_rd_en) && $past(ram_rd_addr)
                                == $past(work_addr_q))
   `SX_ASSERT(QueueHandshake, done_valid_o && !done_ready_i |=> done_valid_o && $stable(done_o))
+  `SX_ASSERT(HeadIsQueueHead, done_valid_o |-> queue_head_valid && done_o == queue_head)
+  `SX_ASSERT(HeadSelectOneHot, done_valid_o |-> head_select_q == NumChannels'(1) << done_o.chan)
+  `SX_ASSERT(HeadNextTurn, done_valid_o |-> head_next_turn_q == TurnW'(done_o.turn + 1'b1))
+  `SX_ASSERT(PushNotTaken, push && taken_current |-> chan != done_o.chan)
+  `SX_ASSERT(EpochNibbles,
+             state_q == StMod |-> epoch_rest_q == work_q.epoch << (ModBitsPerCycle * mod_count_q))
 
   // Waiting intervals per channel
   // The turn tells a channel's current interval from stale ones only while

@@ -158,7 +158,7 @@ test list.
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst setup slack before placement at the slow corner, each unit synthesized alone | +144.6 ps (sx_disc, below the target), the other six units +200.8 ps or more, in the table below | +175 ps | `make synth-units` |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | +200.8 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and this release's changes and not rerun since | 98.5% | 90% | `make coverage` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take | 4 of 4 proved, unbounded | all proved | `make formal` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
@@ -191,7 +191,7 @@ except where a row says otherwise.
 | sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps | sample lane to the sample counter |
 | sx_sched | 39,689 | 5,928 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +306.2 ps | command owner to a decimated phase count |
 | sx_corr | 125,687 | 16,451 | 16 fakeram7_2048x39 | 352 | +286.1 ps | span rate copy to an 8 x 16 span product |
-| sx_disc | 91,959 | 13,654 | 27 fakeregfile_128x64 | 298 | +144.6 ps | update queue's read pointer to a channel's pending flag |
+| sx_disc | 93,615 | 13,831 | 27 fakeregfile_128x64 | 298 | +345.4 ps | interval's ε setting to its product with the peak envelope (`make synth SYNTH_UNIT=sx_disc` on c34e9f3) |
 | sx_loop | 43,221 | 6,256 | 6 fakeregfile_128x64 | 0 | +283.9 ps | loop multiplier operand to its partial product |
 | sx_search | 132,280 | 19,963 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +200.8 ps | bin offset of a pass set-up to its 7 x 16 product |
 | sx_port | 52,568 | 9,649 | 2 fakeregfile_128x64 | 0 | +361.5 ps | response ID to the ring write pointer |
@@ -255,14 +255,18 @@ the known issues). No other unit has been laid out.
 - The hand-over tests, `sys_search_detect` and the code-error runs take 4 to
   8 minutes of one core each, because every search job at the top level
   captures an 8 ms snapshot.
-- `sx_disc` misses the 175 ps margin before placement at +144.6 ps in the
-  `make synth-units` run of this release, on the update queue's read pointer
-  to a channel's pending flag (the stale-interval test). The same RTL gave
-  +305.3 ps on that path in a run before the port constraints moved to
-  virtual clocks. Its slow multiplies now take byte products over extra
-  stages, and the discriminator and loop updates keep their cycle counts.
-  `sx_search` meets the margin by only 26 ps (+200.8 ps, a 7 x 16 bin
-  offset multiply of the pass set-up), within the scatter between runs.
+- `sx_disc` missed the 175 ps margin before placement at +144.6 ps in the
+  `make synth-units` run of this release (cf13e5e), on the update queue's
+  read pointer to a channel's pending flag (the stale-interval test). The
+  queue's head is now registered with a one-hot channel before that test.
+  `make synth SYNTH_UNIT=sx_disc` on c34e9f3 gives +345.4 ps, and the
+  pending flags are no longer among its 1,000 worst endpoints. The CORDIC
+  direction and the ε product, at +192.4 and +212.1 ps in the earlier run,
+  came to +376.7 and +345.4 ps in this one without a change to their RTL, so
+  these paths move by up to 184 ps between runs. The discriminator update
+  keeps its 73 cycles per interval (`make test`, disc_unit). `sx_search`
+  meets the margin by only 26 ps (+200.8 ps, a 7 x 16 bin offset multiply of
+  the pass set-up), within the scatter between runs.
   `sx_corr` keeps 32 kept copies of the carrier rate that the report does
   not count, because synthesis names them after the wires they drive.
 - The whole block has not been synthesized on the final RTL. `make synth` ran

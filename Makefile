@@ -16,8 +16,10 @@ DESIGN_F := rtl/sx_top.f
 WAIVERS := rtl/lint/verilator.vlt
 MACRO_BB := syn/asap7_macros_bb.v
 
-# Testbenches build from dv/tb/<name>/tb.f with top module tb_<name>
-SIM_FLAGS := --binary --timing --assert -j 0 -Wno-fatal --timescale 1ps/1ps \
+# Testbenches build from dv/tb/<name>/tb.f with top module tb_<name>, on
+# every core unless SIM_JOBS says otherwise
+SIM_JOBS ?= 0
+SIM_FLAGS = --binary --timing --assert -j $(SIM_JOBS) -Wno-fatal --timescale 1ps/1ps \
   --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2
 
 .PHONY: all lint elab test test-long build format clean mutants formal coverage
@@ -41,23 +43,30 @@ elab:
 	@mkdir -p build/elab
 	TMPDIR=/tmp ELAB_TOP=$(TOP) $(YOSYS) -q -l build/elab/elab.log -c syn/elab.tcl
 
+# Every bench is built with coverage counters, and each passing test leaves
+# its data in build/cov/data for make coverage
 test:
-	python3 dv/run_tests.py -j $(JOBS)
+	python3 dv/run_tests.py -j $(JOBS) --coverage
 
 # The 200-job search fairness runs, past the CI budget
 test-long:
 	python3 dv/run_tests.py -j $(JOBS) --tests dv/tests_long.list --timeout 7200
 
+# COVERAGE=1 builds with line and cover-point counters into build/cov/<name>
+COVERAGE ?=
+COV_FLAGS := --coverage-line --coverage-user
+BUILD_DIR = $(if $(COVERAGE),build/cov/$(TB),build/$(TB))
+
 build:
 	@test -n "$(TB)" || { echo "usage: make build TB=<testbench>"; exit 2; }
-	@mkdir -p build/$(TB)
-	$(VERILATOR) $(SIM_FLAGS) --Mdir build/$(TB) -o sim --top-module tb_$(TB) \
-	  -f dv/tb/$(TB)/tb.f $(WAIVERS)
+	@mkdir -p $(BUILD_DIR)
+	$(VERILATOR) $(SIM_FLAGS) $(if $(COVERAGE),$(COV_FLAGS)) --Mdir $(BUILD_DIR) -o sim \
+	  --top-module tb_$(TB) -f dv/tb/$(TB)/tb.f $(WAIVERS)
 
-# Line, branch and cover-point coverage of rtl/ over dv/tests.list (TESTS="a b" for a subset)
+# Merge and report the data of make test, or run TESTS="a b" first and report those
 TESTS ?=
 coverage:
-	python3 dv/coverage/coverage.py -j $(JOBS) --flags "$(SIM_FLAGS)" $(TESTS)
+	python3 dv/coverage/coverage.py -j $(JOBS) $(TESTS)
 
 format:
 	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace \

@@ -1,26 +1,18 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of rtl/ over the tests of dv/tests.list."""
+"""Merge the coverage data of make test and report rtl/ lines, branches and cover points."""
 
 import argparse
 import collections
-import itertools
 import os
 import pathlib
-import queue
-import shlex
 import subprocess
 import sys
-import threading
-import time
-import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import BAD_LINE, read_list  # noqa: E402
+import run_tests  # noqa: E402
 
 COV_DIR = ROOT / "build" / "cov"
-DATA_DIR = COV_DIR / "data"
-LOG_DIR = COV_DIR / "logs"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.tsv"
 TARGET = 90.0
 
@@ -57,60 +49,6 @@ def read_exclusions():
     return rows
 
 
-def build(bench, flags, jobs, timeout):
-    mdir = COV_DIR / bench
-    log = LOG_DIR / f"build_{bench}.log"
-    command = (["nice", os.environ.get("VERILATOR", "verilator")] + flags +
-               ["--coverage-line", "--coverage-user", "-j", str(jobs), "--build-jobs", str(jobs),
-                "--Mdir", str(mdir),
-                "-o", "sim", "--top-module", f"tb_{bench}", "-f", f"dv/tb/{bench}/tb.f",
-                "rtl/lint/verilator.vlt"])
-    with log.open("w") as handle:
-        handle.write(" ".join(command) + "\n")
-        handle.flush()
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout, check=False)
-        except subprocess.TimeoutExpired:
-            return False
-    return result.returncode == 0 and (mdir / "sim").exists()
-
-
-def run(test, timeout):
-    """Same pass rule as make test; the data file is kept only for a pass."""
-    name, bench, plusargs = test[0], test[1], test[2:]
-    if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
-        plusargs = plusargs + [f"+verilator+seed+{zlib.crc32(name.encode()) % 1000000 + 1}"]
-    data = DATA_DIR / f"{name}.dat"
-    partial = DATA_DIR / f"{name}.dat.part"
-    data.unlink(missing_ok=True)
-    partial.unlink(missing_ok=True)
-    command = ["nice", str(COV_DIR / bench / "sim"), "+verilator+rand+reset+2"] + plusargs
-    command.append(f"+verilator+coverage+file+{partial}")
-    log = LOG_DIR / f"{name}.log"
-    start = time.monotonic()
-    with log.open("w") as handle:
-        handle.write(" ".join(command) + "\n")
-        handle.flush()
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout, check=False)
-        except subprocess.TimeoutExpired:
-            return name, f"timeout after {timeout} s", time.monotonic() - start
-    elapsed = time.monotonic() - start
-    lines = log.read_text(errors="replace").splitlines()[1:]
-    if result.returncode != 0:
-        return name, f"exit status {result.returncode}", elapsed
-    if any(BAD_LINE.match(line) for line in lines):
-        return name, "error in log", elapsed
-    if not any(line.strip() == "TEST PASSED" for line in lines):
-        return name, "no TEST PASSED line", elapsed
-    if not partial.exists():
-        return name, "no coverage data written", elapsed
-    partial.rename(data)
-    return name, "", elapsed
-
-
 def parse_point(text):
     """One 'C' line of a Verilator data file into its key fields and count."""
     body, _, count = text.rpartition("' ")
@@ -122,7 +60,11 @@ def parse_point(text):
 
 
 def read_points(merged):
-    """Points summed over instances, keyed by file, line, column, type and arm."""
+    """Points summed over instances, keyed by file, line, column, type and arm.
+
+    Line and branch points count under rtl/ only, and cover properties count
+    under rtl/ and dv/, so that the bind files of dv/coverage are included.
+    """
     points = collections.Counter()
     for text in merged.read_text(errors="replace").splitlines():
         if not text.startswith("C '"):
@@ -131,9 +73,9 @@ def read_points(merged):
         path = fields.get("f", "")
         if os.path.isabs(path):
             path = os.path.relpath(path, ROOT)
-        if not path.startswith("rtl/"):
-            continue
         kind = fields.get("page", "").split("/", 1)[0]
+        if not (path.startswith("rtl/") or (kind == "v_user" and path.startswith("dv/"))):
+            continue
         key = (path, int(fields.get("l", "0")), fields.get("n", ""), kind,
                fields.get("o", ""))
         points[key] += count
@@ -145,7 +87,7 @@ def excluded(exclusions, path, line):
                 None)
 
 
-def report(points, exclusions, tests, failures, unknown_rtl):
+def report(points, exclusions, summary, failures, unknown_rtl):
     """Write report.txt and return the total line figure and any gate failures."""
     per_file = collections.defaultdict(lambda: [0, 0, 0, []])
     covers = []
@@ -178,7 +120,7 @@ def report(points, exclusions, tests, failures, unknown_rtl):
     hit = sum(entry[0] for entry in per_file.values())
     total = sum(entry[1] for entry in per_file.values())
     percent = 100.0 * hit / total if total else 0.0
-    out = [f"tests run: {len(tests)}, failed: {len(failures)}"]
+    out = [summary]
     out += [f"  FAIL {name}: {reason}" for name, reason in failures]
     out += ["", f"{'file':44} {'hit':>6} {'points':>6} {'excl':>5} {'line %':>7}"]
     units = collections.defaultdict(lambda: [0, 0])
@@ -217,152 +159,102 @@ def report(points, exclusions, tests, failures, unknown_rtl):
     return percent, total, covers, problems
 
 
-def simulated_time(test):
-    """The +limit_us of a test, to start the longest ones first."""
-    limits = [arg.split("=", 1)[1] for arg in test[2:] if arg.startswith("+limit_us=")]
-    return int(limits[0]) if limits and limits[0].isdigit() else 0
+def gather(tests, known, results):
+    """Data files to merge, known-issue tests left out, and tests that fail the run.
 
-
-def run_all(benches, tests, flags, args):
-    """After the top bench, builds and tests share one pool of single-job workers.
-
-    A bench's tests are queued as soon as it is built. The unit benches and
-    their short tests go ahead of the top-level tests, so a run cut short
-    still has every unit bench in its figures.
+    A known-issue test counts only when it passed and so wrote its data.
     """
-    work = queue.PriorityQueue()
-    results = queue.Queue()
-    order = itertools.count()
-
-    def build_task(bench):
-        start = time.monotonic()
-        built = build(bench, flags, args.jobs if bench == "top" else 1, args.build_timeout)
-        state = "BUILT" if built else "BUILD FAILED"
-        print(f"{state} {bench} ({time.monotonic() - start:.0f} s)", flush=True)
-        for test in tests:
-            if test[1] != bench:
-                continue
-            if not built:
-                results.put((test[0], "build failed", 0.0))
-            elif args.resume and (DATA_DIR / f"{test[0]}.dat").exists():
-                results.put((test[0], "", -1.0))
-            else:
-                work.put((2 if bench == "top" else 0, next(order), run_task, test))
-
-    def run_task(test):
-        results.put(run(test, args.timeout))
-
-    def worker():
-        while True:
-            _, _, task, item = work.get()
-            if task is None:
-                return
-            task(item)
-
-    # The top bench is the largest build, so it builds alone on every job
-    if "top" in benches:
-        build_task("top")
-    for bench in benches:
-        if bench != "top":
-            work.put((1, next(order), build_task, bench))
-    threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, args.jobs))]
-    for thread in threads:
-        thread.start()
-    failures = []
-    for _ in tests:
-        name, reason, elapsed = results.get()
-        if reason:
-            failures.append((name, reason))
-        if elapsed < 0:
-            print(f"KEPT  {name} (data of an earlier pass)", flush=True)
-            continue
-        state = "FAIL" if reason else "PASS"
-        detail = f" {reason}, build/cov/logs/{name}.log" if reason else ""
-        print(f"{state:5} {name} ({elapsed:.0f} s){detail}", flush=True)
-    for _ in threads:
-        work.put((9, next(order), None, None))
-    return failures
-
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-j", "--jobs", type=int, default=3, help="parallel tests and build jobs")
-    parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
-    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
-    parser.add_argument("--flags", default="", help="Verilator flags of the simulation build")
-    parser.add_argument("--no-run", action="store_true",
-                        help="report from the data files already in build/cov/data")
-    parser.add_argument("--resume", action="store_true",
-                        help="keep the data file of a test that passed in an earlier run")
-    parser.add_argument("names", nargs="*", help="run only these tests")
-    args = parser.parse_args()
-
-    tests = list({entry[0]: entry for entry in read_list(ROOT / "dv" / "tests.list")}.values())
-    known = {entry[0] for entry in read_list(ROOT / "dv" / "known_issues.list")}
-    if args.names:
-        missing = sorted(set(args.names) - {test[0] for test in tests})
-        if missing:
-            print(f"not in dv/tests.list: {' '.join(missing)}")
-            return 1
-        tests = [test for test in tests if test[0] in args.names]
-    skipped = [test[0] for test in tests if test[0] in known]
-    tests = [test for test in tests if test[0] not in known]
-    for name in skipped:
-        print(f"SKIP  {name} (known issue)")
-    COV_DIR.mkdir(parents=True, exist_ok=True)
-    DATA_DIR.mkdir(exist_ok=True)
-    LOG_DIR.mkdir(exist_ok=True)
-    try:
-        exclusions = read_exclusions()
-    except StepError as error:
-        print(f"ERROR {error}")
-        return 1
-
-    # Top-level tests are the longest, so they are queued first
-    benches = list(dict.fromkeys(test[1] for test in tests))
-    benches.sort(key=lambda bench: bench != "top")
-    tests.sort(key=lambda test: (test[1] != "top", -simulated_time(test)))
-    failures = []
-    if not args.no_run:
-        failures += run_all(benches, tests, shlex.split(args.flags), args)
-    data = []
+    reasons = {name: reason for name, passed, reason, _ in results if not passed}
+    data, left_out, failures = [], [], []
     for test in tests:
-        path = DATA_DIR / f"{test[0]}.dat"
-        if path.exists():
+        name = test[0]
+        path = run_tests.data_file(name)
+        binary = run_tests.sim_binary(test[1], coverage=True)
+        if path.exists() and binary.exists() and path.stat().st_mtime < binary.stat().st_mtime:
+            failures.append((name, f"data older than build/cov/{test[1]}/sim"))
+        elif path.exists():
             data.append(path)
-        elif args.no_run:
-            failures.append((test[0], "no data file"))
-    if not data:
-        print("ERROR no coverage data to merge")
-        return 1
+        elif name in known:
+            left_out.append(name)
+        else:
+            failures.append((name, reasons.get(name, "no data file, so it did not pass make test")))
+    return data, left_out, failures
 
-    # Merge and annotate
+
+def merge(data):
+    """Merged data file and annotated sources, or None if a step failed."""
     merged = COV_DIR / "merged.dat"
     annotated = COV_DIR / "annotated"
+    merged.unlink(missing_ok=True)
     tool = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
     for command in ([tool, "--write", str(merged)] + [str(path) for path in data],
                     [tool, "--annotate", str(annotated), "--annotate-min", "1", str(merged)]):
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, check=False)
         if result.returncode != 0:
             print(f"ERROR {command[1]} failed:\n{result.stdout}{result.stderr}")
+            return None
+    return merged if merged.exists() else None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-j", "--jobs", type=int, default=3, help="parallel tests of a subset run")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
+    parser.add_argument("names", nargs="*",
+                        help="run these tests instrumented and report on them alone")
+    args = parser.parse_args()
+
+    tests = list({entry[0]: entry
+                  for entry in run_tests.read_list(ROOT / "dv" / "tests.list")}.values())
+    known = {entry[0] for entry in run_tests.read_list(ROOT / "dv" / "known_issues.list")}
+    if args.names:
+        missing = sorted(set(args.names) - {test[0] for test in tests})
+        if missing:
+            print(f"not in dv/tests.list: {' '.join(missing)}")
             return 1
+        tests = [test for test in tests if test[0] in args.names]
+    try:
+        exclusions = read_exclusions()
+    except StepError as error:
+        print(f"ERROR {error}")
+        return 1
+
+    # A subset runs here, the whole list comes from make test
+    results = []
+    if args.names:
+        results = run_tests.run_suite(tests, args.jobs, args, True, known)
+    data, left_out, failures = gather(tests, known, results)
+    for name in left_out:
+        print(f"LEFT OUT {name} (known issue, failed, no data)")
+    if not data:
+        print("ERROR no coverage data to merge")
+        return 1
+    merged = merge(data)
+    if not merged:
+        return 1
 
     points = read_points(merged)
     seen = {key[0] for key in points}
     sources = subprocess.run(["git", "ls-files", "rtl/*.sv"], cwd=ROOT, capture_output=True,
                              text=True, check=True).stdout.split()
-    unknown_rtl = sorted(path for path in sources
-                         if path not in seen and not path.endswith("_pkg.sv"))
-    percent, total, covers, problems = report(points, exclusions, tests, failures, unknown_rtl)
+    unknown_rtl = sorted(path for path in sources if path not in seen
+                         and not path.endswith("_pkg.sv") and not args.names)
+    summary = (f"tests: {len(data)} merged, {len(left_out)} known issues left out, "
+               f"{len(failures)} without data")
+    percent, total, covers, problems = report(points, exclusions, summary, failures, unknown_rtl)
     status = 0
     if failures:
-        print(f"coverage FAILED: {len(failures)} test(s) did not pass")
+        print(f"coverage FAILED: {len(failures)} test(s) wrote no usable data")
         status = 1
     if not total:
         print("coverage FAILED: no RTL coverage points")
         status = 1
     if percent < TARGET:
         print(f"coverage FAILED: {percent:.1f}% is below {TARGET:.0f}%")
+        status = 1
+    if not covers and not args.names:
+        print("coverage FAILED: no cover points in the data")
         status = 1
     if any(not cover[3] for cover in covers):
         print("coverage FAILED: a cover point was never hit")

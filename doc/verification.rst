@@ -624,28 +624,83 @@ own tests pass.
 Coverage
 --------
 
-``make coverage`` builds every bench of ``dv/tests.list`` again with
-Verilator line and user coverage (``--coverage-line --coverage-user``) into
-``build/cov/<bench>``, so the builds of ``make test`` are left alone. It runs
-every test of the list with the plusargs, seeds and pass rule of ``make test``,
-except the tests in ``dv/known_issues.list``, because a failing test does not
-show that the lines it reached work. ``verilator_coverage`` merges the data
-files of the passing tests, and ``dv/coverage/coverage.py`` counts the points
-of every file under ``rtl/``. The report goes to ``build/cov/report.txt`` and
-the annotated sources to ``build/cov/annotated``.
+Coverage comes from the ``make test`` run itself, so the suite runs once.
+``make test`` builds every bench with Verilator line and user coverage
+(``--coverage-line --coverage-user``) into ``build/cov/<bench>``, and each test
+that passes writes its counts to ``build/cov/data/<test>.dat``. A test that
+fails, or passes without writing its counts, leaves no file. A single
+``make build TB=<name>`` and the planted faults of ``make mutants`` keep
+uninstrumented builds in ``build/<name>``.
+
+``make coverage`` runs nothing. It merges the data files with
+``verilator_coverage``, and ``dv/coverage/coverage.py`` counts the points of
+every file under ``rtl/``. The report goes to ``build/cov/report.txt`` and the
+annotated sources to ``build/cov/annotated``. A test in
+``dv/known_issues.list`` is merged only when it passed. A known issue that
+failed is left out and named in the report, because a failing test does not
+show that the lines it reached work. Every other test of the list must have
+a data file newer than its bench's build.
 
 A point is one block of lines or one arm of an ``if``, ``case`` or ``?:`` at
-one place in the source. The instances of a module are summed, so a point
-counts as hit when any instance reaches it. Testbench and model files are not
-counted. The cover points are the ``SX_COVER`` properties of the RTL.
+one place in the source, so the branch figure is part of the line figure.
+The instances of a module are summed, and a point counts as hit when any
+instance reaches it. Testbench and model files are not counted. The cover
+points are every ``cover property`` of the RTL (the ``SX_COVER`` macros of
+``sx_assert.svh``) and of the bind files under ``dv/coverage``, and the report
+lists each one with its file, line, name and hit count.
 
-The target fails when a test fails or does not build, when a step cannot run,
-when the total after exclusions is below 90%, when a cover point is never hit,
-or when an exclusion row no longer matches the RTL (no point in its range).
-For a quick run, ``make coverage JOBS=3 TESTS="corr_unit sched_unit"`` takes a
-subset, and the figures then cover that subset only.
-``coverage.py --resume`` keeps the data of tests that passed in an earlier run
-and should only be used while the RTL is unchanged.
+The target fails when a test of the list has no data or stale data, when
+the merge or any other step cannot run, when the total after exclusions is
+below 90%, when a cover point is never hit, or when an exclusion row no
+longer matches the RTL (no point in its range). For a quick run,
+``make coverage JOBS=3 TESTS="corr_unit sched_unit"`` builds those tests'
+benches and runs them instrumented through ``dv/run_tests.py``, as
+``make test`` does, and the figures then cover that subset only.
+
+Cost in CI
+~~~~~~~~~~
+
+The counters make the benches bigger and the top-level runs slower. We built
+and ran three benches both ways, the two builds of a bench one after the
+other and the two runs of a test side by side, while other jobs kept the
+machine's load average between 30 and 90 and its memory full. Wall times
+meant little under that load (the kernel spent more time paging than
+simulating), so the table gives the user CPU time from ``/usr/bin/time``,
+which is the better guide to a quiet run.
+
+=========================================  ==============  ============  =====
+step                                       uninstrumented  instrumented  ratio
+=========================================  ==============  ============  =====
+``search`` build                           92 s            112 s         1.22
+``search_unit`` run                        60 s            58 s          0.96
+``top`` build, generated C++               21.3 MB         27.2 MB       1.28
+``top`` build, wall time                   216 s           532 s         2.46
+``epoch_edges`` run (``top``)              48 s            71 s          1.47
+``sys_search_cancel_fft`` run (``top``)    not finished    not finished
+=========================================  ==============  ============  =====
+
+The plain ``search`` build ran while the machine was paging hard, so its
+CPU time is high. The wall times of the ``top`` builds are the only figures
+we have for them, and the instrumented one ran under a heavier load. Both
+runs that finished counted about five to six billion line points, nine in
+ten of them in the RTL, so the count alone does not explain why
+``search_unit`` lost nothing and ``epoch_edges`` lost half. The estimate
+below takes the worse ratio, because the top-level tests are most of the
+suite's time.
+
+The last quiet CI run took 54 minutes, of which ``make test`` took 40. In an
+earlier and busier CI run the seventeen builds took 12 minutes, one after
+the other, and the tests 26 minutes on eight cores. ``make test`` now builds
+the top bench first on every core and starts its tests, longest watchdog
+first, while the other benches build one per core beside them, so only the
+top build stays on the serial path. With the top-level tests 1.5 times
+slower, ``make test`` should take about 2 minutes of top build, 39 to 42
+minutes of tests and 2 minutes for the other builds, or at most 46 minutes.
+``.ci/run`` also runs ``make formal`` and ``make gls`` beside the suite,
+which takes their few minutes off the serial path, and ``make coverage``
+adds under a minute of merging. That puts a quiet CI run near 58 minutes,
+inside the hour but with little margin. The figure is an estimate from the
+runs above and has not been checked by a full CI run.
 
 Exclusions
 ~~~~~~~~~~
@@ -680,13 +735,14 @@ separately, and they do not fail the target.
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage JOBS=3`` over the whole list (47
-tests, ten known issues left out), with the report recomputed by
-``dv/coverage/coverage.py --no-run`` on that run's data after the last
-exclusion rows were added. The target failed in that run, because
-``sys_search_handover`` (a refused hand-over record) and ``reset_core`` (the
-snapshot RAM's ``AddrInRange`` assertion at 873 ps) did not pass, so their
-data are missing from the figures.
+The figures on this release's RTL have not been measured yet, and the CI
+run's ``make coverage`` will give them. The table below is older. It comes
+from the earlier flow, which ran the whole list a second time with
+instrumented builds (47 tests, ten known issues left out), before the
+measurement tick and this release's changes. The target failed in that run,
+because ``sys_search_handover`` (a refused hand-over record) and
+``reset_core`` (the snapshot RAM's ``AddrInRange`` assertion at 873 ps) did
+not pass, so their data are missing from the figures.
 
 ==========  ==========  ==========
 unit        points      line %
@@ -702,7 +758,8 @@ search      851         98.1
 total       2,808       98.5
 ==========  ==========  ==========
 
-The one cover point, ``LossOfLockRaised`` in ``sx_loop``, was hit. Note that
+The one cover point the RTL had then, ``LossOfLockRaised`` in ``sx_loop``, was
+hit. Note that
 ``sx_ingest``, ``sx_sched`` and ``sx_top`` hold only instances and continuous
 assignments, so they have no points. In ``sx_corr_lanes`` the arms of
 ``lane_multiple`` are never counted although they run on every setup, because

@@ -104,14 +104,24 @@ The tools are Verilator 5.052, Yosys with `read_slang`, slang, SymbiYosys and
 Verible. The test command, which CI runs through `.ci/run`, is:
 
 ```sh
-make lint elab formal gls test mutants
+make lint elab formal gls test coverage mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis
 builds. `make elab` elaborates the synthesis build in Yosys and fails on any
 latch, combinational loop, undriven or multiply driven net. `make formal`
-runs the SymbiYosys proofs of `dv/formal`. `make test` builds and runs every
-test in `dv/tests.list` and ends with `N passed, N failed`. `make test-long`
+runs the SymbiYosys proofs of `dv/formal`. `make test` builds every bench
+with Verilator line and cover-point coverage into `build/cov/<bench>`, runs
+every test in `dv/tests.list` and ends with `N passed, N failed`. Each test
+that passes leaves its coverage data in `build/cov/data`, and
+`make coverage` then merges those files and reports line, branch and
+cover-point coverage of `rtl/` without running the suite again. A test in
+`dv/known_issues.list` is merged only when it passes, and any other test
+without data fails `make coverage`. `make coverage TESTS="a b"` runs just
+those tests instrumented and reports on them alone. CI runs `make formal`
+and `make gls` beside `make test`, and with the counters a quiet CI run is
+estimated at about 58 minutes, which `doc/verification.rst` derives from
+instrumented and plain runs of three benches. `make test-long`
 runs the top-level search fairness tests of `dv/tests_long.list`, which aim
 at 200 victim jobs. They take 10 to 15 minutes each and stay outside CI, and
 `make test` runs the cancelling-flooder test for 25 victim jobs with the same
@@ -121,8 +131,7 @@ builds with `make build TB=<name>`. `make synth` runs synthesis and
 slow-corner timing of the whole block, `make synth-units` of each unit alone,
 `make gls` simulates the synthesized ingest, `make pnr PNR_UNIT=<module>`
 lays out one unit, `make pnr-report PNR_UNIT=<module>` prints that layout's
-row of the table below, and `make coverage` measures line coverage over the
-test list.
+row of the table below.
 
 ## Measured results
 
@@ -159,7 +168,7 @@ test list.
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +144.6 ps (sx_disc, below the target), the other six units +200.8 ps or more, in the table below | +175 ps | `make synth-units` |
-| RTL line and branch coverage, 2,808 points, measured before the measurement tick and this release's changes and not rerun since | 98.5% | 90% | `make coverage` |
+| RTL line and branch coverage, and cover points hit | not yet measured on this release's RTL (98.5% of 2,808 points before the measurement tick and this release's changes) | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take | 4 of 4 proved, unbounded | all proved | `make formal` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
@@ -249,9 +258,9 @@ the known issues). No other unit has been laid out.
   124 never enabled, because its induction step at full width did not
   finish in 17 minutes. The asynchronous FIFO proof starts from one reset,
   so a front-end reset alone in mid-run is covered by simulation only.
-- `make coverage` is not part of CI, because it repeats every test with
-  instrumented builds and would double the time of a CI run. Its figure
-  predates the measurement tick and this release's changes.
+- The coverage figure predates the measurement tick and this release's
+  changes. `make coverage` runs in CI on the data of `make test`, and the
+  known-issue tests that fail are left out of it.
 - The hand-over tests, `sys_search_detect` and the code-error runs take 4 to
   8 minutes of one core each, because every search job at the top level
   captures an 8 ms snapshot.

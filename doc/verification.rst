@@ -676,31 +676,32 @@ step                                       uninstrumented  instrumented  ratio
 ``top`` build, generated C++               21.3 MB         27.2 MB       1.28
 ``top`` build, wall time                   216 s           532 s         2.46
 ``epoch_edges`` run (``top``)              48 s            71 s          1.47
-``sys_search_cancel_fft`` run (``top``)    not finished    not finished
+``sys_search_cancel_fft`` run (``top``)    258 s           421 s         1.64
 =========================================  ==============  ============  =====
 
 The plain ``search`` build ran while the machine was paging hard, so its
 CPU time is high. The wall times of the ``top`` builds are the only figures
-we have for them, and the instrumented one ran under a heavier load. Both
-runs that finished counted about five to six billion line points, nine in
-ten of them in the RTL, so the count alone does not explain why
-``search_unit`` lost nothing and ``epoch_edges`` lost half. The estimate
-below takes the worse ratio, because the top-level tests are most of the
-suite's time.
+we have for them, and the instrumented one ran under a heavier load.
+``search_unit`` and ``epoch_edges`` both counted five to six billion line
+points, nine in ten of them in the RTL, so the count alone does not explain
+why the first lost nothing and the second lost half
+(``sys_search_cancel_fft`` counted 29 billion). The estimate below takes the
+top-level ratios, because the top-level tests are most of the suite's time.
 
-The last quiet CI run took 54 minutes, of which ``make test`` took 40. In an
-earlier and busier CI run the seventeen builds took 12 minutes, one after
-the other, and the tests 26 minutes on eight cores. ``make test`` now builds
-the top bench first on every core and starts its tests, longest watchdog
-first, while the other benches build one per core beside them, so only the
-top build stays on the serial path. With the top-level tests 1.5 times
-slower, ``make test`` should take about 2 minutes of top build, 39 to 42
-minutes of tests and 2 minutes for the other builds, or at most 46 minutes.
+In an earlier and busier CI run of this release, ``make test`` took 38 minutes:
+12 for the seventeen builds, one after the other, and 26 for the tests on
+eight cores. ``make test`` now builds the top bench first on every core and
+starts its tests, longest watchdog first, while the other benches build one
+per core beside them, so only the top build stays on the serial path. A
+schedule of that run's test times through the new runner gives 28 minutes
+without counters, and 40 to 45 minutes with the top-level tests 1.47 to
+1.64 times slower and the builds and unit tests 1.3 times slower. Scaled to
+the 40 minutes of the last quiet CI run, that is 42 to 47 minutes.
 ``.ci/run`` also runs ``make formal`` and ``make gls`` beside the suite,
 which takes their few minutes off the serial path, and ``make coverage``
-adds under a minute of merging. That puts a quiet CI run near 58 minutes,
-inside the hour but with little margin. The figure is an estimate from the
-runs above and has not been checked by a full CI run.
+adds under a minute of merging. That puts a quiet CI run at 54 to 59
+minutes, inside the hour but with little margin. The figure is an estimate
+from the runs above and has not been checked by a full CI run.
 
 Exclusions
 ~~~~~~~~~~

@@ -114,8 +114,9 @@ runs the SymbiYosys proofs of `dv/formal`. `make test` builds every bench
 with Verilator line and cover-point coverage into `build/cov/<bench>`, runs
 every test in `dv/tests.list` and ends with `N passed, N failed`. Each test
 that passes leaves its coverage data in `build/cov/data`, and
-`make coverage` then merges those files and reports line, branch and
-cover-point coverage of `rtl/` without running the suite again. A test in
+`make coverage` then merges those files and reports the line and branch
+coverage of `rtl/` and the hits of every cover point, without running the
+suite again. A test in
 `dv/known_issues.list` is merged only when it passes, and any other test
 without data fails `make coverage`. `make coverage TESTS="a b"` runs just
 those tests instrumented and reports on them alone. CI runs `make formal`
@@ -127,7 +128,7 @@ at 200 victim jobs. They take 10 to 15 minutes each and stay outside CI, and
 `make test` runs the cancelling-flooder test for 25 victim jobs with the same
 checks. `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench
-builds with `make build TB=<name>`. `make synth` runs synthesis and
+builds without counters into `build/<name>` with `make build TB=<name>`. `make synth` runs synthesis and
 slow-corner timing of the whole block, `make synth-units` of each unit alone,
 `make gls` simulates the synthesized ingest, `make pnr PNR_UNIT=<module>`
 lays out one unit, `make pnr-report PNR_UNIT=<module>` prints that layout's

@@ -129,7 +129,10 @@ def run_suite(tests, jobs, args, coverage, known):
 
     def build_task(target, build_jobs=1):
         start = time.monotonic()
-        built = build(target, log_dir, args.build_timeout, coverage, build_jobs)
+        try:
+            built = build(target, log_dir, args.build_timeout, coverage, build_jobs)
+        except OSError:
+            built = False
         if built:
             print(f"BUILT {target} ({time.monotonic() - start:.0f} s)", flush=True)
         else:
@@ -144,7 +147,10 @@ def run_suite(tests, jobs, args, coverage, known):
 
     def run_task(test):
         data = data_file(test[0]) if coverage else None
-        results.put(run(test, log_dir, args.timeout, sim_binary(test[1], coverage), data))
+        try:
+            results.put(run(test, log_dir, args.timeout, sim_binary(test[1], coverage), data))
+        except OSError as error:
+            results.put((test[0], False, f"runner error: {error}", 0.0))
 
     def worker():
         while True:

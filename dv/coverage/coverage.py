@@ -177,7 +177,8 @@ def gather(tests, known, results):
         elif name in known:
             left_out.append(name)
         else:
-            failures.append((name, reasons.get(name, "no data file, so it did not pass make test")))
+            reason = reasons.get(name, "no data file (failed or not run in make test)")
+            failures.append((name, reason))
     return data, left_out, failures
 
 
@@ -226,7 +227,7 @@ def main():
         results = run_tests.run_suite(tests, args.jobs, args, True, known)
     data, left_out, failures = gather(tests, known, results)
     for name in left_out:
-        print(f"LEFT OUT {name} (known issue, failed, no data)")
+        print(f"LEFT OUT {name} (known issue, no data)")
     if not data:
         print("ERROR no coverage data to merge")
         return 1

@@ -226,8 +226,6 @@ def main():
     if args.names:
         results = run_tests.run_suite(tests, args.jobs, args, True, known)
     data, left_out, failures = gather(tests, known, results)
-    for name in left_out:
-        print(f"LEFT OUT {name} (known issue, no data)")
     if not data:
         print("ERROR no coverage data to merge")
         return 1
@@ -243,6 +241,7 @@ def main():
                          and not path.endswith("_pkg.sv") and not args.names)
     summary = (f"tests: {len(data)} merged, {len(left_out)} known issues left out, "
                f"{len(failures)} without data")
+    summary += "".join(f"\n  LEFT OUT {name} (known issue, no data)" for name in left_out)
     percent, total, covers, problems = report(points, exclusions, summary, failures, unknown_rtl)
     status = 0
     if failures:

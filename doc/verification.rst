@@ -674,14 +674,14 @@ step                                       uninstrumented  instrumented  ratio
 ``search`` build                           92 s            112 s         1.22
 ``search_unit`` run                        60 s            58 s          0.96
 ``top`` build, generated C++               21.3 MB         27.2 MB       1.28
-``top`` build, wall time                   216 s           532 s         2.46
+``top`` build                              356 s           487 s         1.37
 ``epoch_edges`` run (``top``)              48 s            71 s          1.47
 ``sys_search_cancel_fft`` run (``top``)    258 s           421 s         1.64
 =========================================  ==============  ============  =====
 
-The plain ``search`` build ran while the machine was paging hard, so its
-CPU time is high. The wall times of the ``top`` builds are the only figures
-we have for them, and the instrumented one ran under a heavier load.
+The plain ``search`` and ``top`` builds ran while the machine was paging
+hard, which inflates their CPU times, so those two ratios understate the
+cost of the counters, and the estimate below takes 1.5 for every build.
 ``search_unit`` and ``epoch_edges`` both counted five to six billion line
 points, nine in ten of them in the RTL, so the count alone does not explain
 why the first lost nothing and the second lost half
@@ -694,13 +694,13 @@ eight cores. ``make test`` now builds the top bench first on every core and
 starts its tests, longest watchdog first, while the other benches build one
 per core beside them, so only the top build stays on the serial path. A
 schedule of that run's test times through the new runner gives 28 minutes
-without counters, and 40 to 45 minutes with the top-level tests 1.47 to
-1.64 times slower and the builds and unit tests 1.3 times slower. Scaled to
-the 40 minutes of the last quiet CI run, that is 42 to 47 minutes.
+without counters, and 41 to 46 minutes with the top-level tests 1.47 to
+1.64 times slower, the unit tests up to 1.3 times and the builds 1.5 times.
+Scaled to the 40 minutes of the last quiet CI run, that is 43 to 48 minutes.
 ``.ci/run`` also runs ``make formal`` and ``make gls`` beside the suite,
 which takes their few minutes off the serial path, and ``make coverage``
-adds under a minute of merging. That puts a quiet CI run at 54 to 59
-minutes, inside the hour but with little margin. The figure is an estimate
+adds under a minute of merging. That puts a quiet CI run at 55 to 60
+minutes, so at the higher ratio it reaches the hour. The figure is an estimate
 from the runs above and has not been checked by a full CI run.
 
 Exclusions

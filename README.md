@@ -121,7 +121,7 @@ suite again. A test in
 without data fails `make coverage`. `make coverage TESTS="a b"` runs just
 those tests instrumented and reports on them alone. CI runs `make formal`
 and `make gls` beside `make test`, and with the counters a quiet CI run is
-estimated at 54 to 59 minutes, which `doc/verification.rst` derives from
+estimated at 55 to 60 minutes, which `doc/verification.rst` derives from
 instrumented and plain runs of three benches. `make test-long`
 runs the top-level search fairness tests of `dv/tests_long.list`, which aim
 at 200 victim jobs. They take 10 to 15 minutes each and stay outside CI, and

@@ -20,7 +20,13 @@ MACRO_BB := syn/asap7_macros_bb.v
 # every core unless SIM_JOBS says otherwise
 SIM_JOBS ?= 0
 SIM_FLAGS = --binary --timing --assert -j $(SIM_JOBS) -Wno-fatal --timescale 1ps/1ps \
-  --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2
+  --x-assign unique --x-initial unique +define+SX_SIM -MAKEFLAGS OPT_FAST=-O2 \
+  $(if $(OBJCACHE),-MAKEFLAGS OBJCACHE=$(OBJCACHE))
+
+# Compiler cache for the C++ of the benches, where the machine has one. The
+# planted-fault builds differ from each other in one module, so most of their
+# objects come from the cache.
+OBJCACHE ?= $(shell command -v ccache)
 
 .PHONY: all lint elab test test-long build format clean mutants formal coverage
 

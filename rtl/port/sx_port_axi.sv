@@ -419,10 +419,10 @@ module sx_port_axi
         end else if (resume[c]) begin
           halted_q[c] <= 1'b0;
         end
-        if (halt_clear_i[c] && halted_q[c]) begin
-          restart_q[c] <= 1'b1;
-        end else if (resume[c]) begin
+        if (resume[c]) begin
           restart_q[c] <= 1'b0;
+        end else if (halt_clear_i[c] && halted_q[c]) begin
+          restart_q[c] <= 1'b1;
         end
 
         if (drop_take[c] || lost[c]) begin
@@ -515,5 +515,61 @@ module sx_port_axi
     `SX_ASSERT(IssueIsCommitPlusOutstanding,
                !halted_q[c] |-> issue_q[c] - wrptr_q[c] == RingPtrW'(outstanding_q[c]))
   end
+
+`ifdef SX_ASSERTIONS_ON
+  // Ring order per client
+  // We keep the ring pointers of the bursts in flight, oldest first. Each
+  // OKAY must commit the oldest one, a grant must not reuse the slot of any,
+  // and from an error response on nothing commits or is granted until a
+  // restart that software asked for.
+  logic [NumClients-1:0][MaxOutstanding-1:0][RingPtrW-1:0] flight_q;
+  logic [NumClients-1:0] slot_in_flight;
+  logic [NumClients-1:0] clear_seen_q;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      slot_in_flight[c] = 1'b0;
+      for (int k = 0; k < MaxOutstanding; k++) begin
+        if (CreditW'(k) < outstanding_q[c] &&
+            ((flight_q[c][k] ^ issue_q[c]) & low_mask(ring_i[c].size)) == '0) begin
+          slot_in_flight[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+      clear_seen_q <= '0;
+    end else begin
+      clear_seen_q <= halted_q & (clear_seen_q | halt_clear_i);
+      for (int c = 0; c < NumClients; c++) begin
+        logic [MaxOutstanding-1:0][RingPtrW-1:0] flight;
+        int unsigned tail;
+        flight = flight_q[c];
+        tail = int'(outstanding_q[c]);
+        if (b_client[c]) begin
+          flight = flight >> RingPtrW;
+          tail = tail - 1;
+        end
+        if (granted[c] && tail < MaxOutstanding) begin
+          flight[tail] = issue_q[c];
+        end
+        flight_q[c] <= flight;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_order
+    `SX_ASSERT(CommitOldestInFlight, advance[c] |-> flight_q[c][0] == wrptr_q[c])
+    `SX_ASSERT(NoSlotIssuedTwice, granted[c] |-> !slot_in_flight[c])
+    `SX_ASSERT(ErrorHalts, error_halt[c] |=> halted_q[c])
+    `SX_ASSERT(NoCommitAfterError, error_halt[c] || halted_q[c] |=> $stable(wrptr_q[c]))
+    `SX_ASSERT(NoGrantAfterError, granted[c] |-> !error_now[c] && !error_halt[c] && !halted_q[c])
+    `SX_ASSERT(RestartOnRequest, halted_q[c] && !(clear_seen_q[c] && outstanding_q[c] == '0) |=>
+                                 halted_q[c])
+  end
+`endif
 
 endmodule

@@ -208,7 +208,7 @@ module sx_search_wdrr
       // An idle client pays off one quantum of debt and keeps no credit
       for (int c = 0; c < NumClients; c++) begin
         if (!backlog_i[c]) begin
-          deficit_d[c] = paid[c][DeficitW-1] ? paid[c] : '0;
+          deficit_d[c] = deficit_q[c][DeficitW-1] && paid[c][DeficitW-1] ? paid[c] : '0;
         end
       end
     end else if (grant) begin
@@ -300,5 +300,56 @@ module sx_search_wdrr
              && deficit_q[1] <= $signed(DeficitW'(quantum_q[1])))
   `SX_ASSERT_KNOWN(GrantKnown, grant_o)
   `SX_ASSERT_KNOWN(DeficitKnown, deficit_q)
+
+`ifdef SX_ASSERTIONS_ON
+  // Wait bound
+  // While a backlogged client waits, we add up the other client's charges
+  // less its refunds. The other is granted only while that sum is below its
+  // quantum, so the waiting client is served before the other has been
+  // charged its quantum and one maximal job. The sum starts again when the
+  // other client pays off debt at a job end that it sits out idle, because
+  // the pay-off clears that debt.
+  localparam int unsigned ChargeW = DeficitW + 2;
+
+  typedef logic signed [ChargeW-1:0] charge_t;
+
+  logic [NumClients-1:0] waiting_q;
+  charge_t charge_q[NumClients];
+  logic [NumClients-1:0] charge_restart;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      charge_restart[c] = payoff_q && !spend_q && !boundary_i && !backlog_i[1-c] &&
+          deficit_q[1-c][DeficitW-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      for (int c = 0; c < NumClients; c++) begin
+        charge_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumClients; c++) begin
+        waiting_q[c] <= backlog_i[c] && !(grant && grant_client == c[0]);
+        if (!waiting_q[c] || charge_restart[c]) begin
+          charge_q[c] <= '0;
+        end else begin
+          charge_q[c] <= charge_q[c] +
+              (spend_q && spend_client_q != c[0] ? charge_t'(spend_cost_q) : '0) -
+              (boundary_i && spend_client_q != c[0] ? charge_t'(left_q) : '0);
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_wait
+    `SX_ASSERT(PassedBelowQuantum, waiting_q[c] && backlog_i[c] && grant && grant_client != 1'(c) |->
+                                   charge_q[c] < $signed(charge_t'(quantum_q[1-c])))
+    `SX_ASSERT(WaitWithinBound, waiting_q[c] |->
+                                charge_q[c] < $signed(charge_t'(quantum_q[1-c]) + charge_t'(MaxJobCost)))
+  end
+`endif
 
 endmodule

@@ -729,13 +729,17 @@ proof       design              mode         engine        wall time  CPU time
 ``afifo``   ``sx_afifo``        prove, k=20  smtbmc yices  15 s       3 s
 ``budget``  ``sx_sched_cmd``    prove, k=3   smtbmc yices  305 s      34 s
 ``lanes``   ``sx_sched_lanes``  prove        abc pdr       19 s       2 s
+``ring``    ``sx_port_axi``     prove, k=6   smtbmc yices  201 s      55 s
+``wdrr``    ``sx_search_wdrr``  prove, k=2   smtbmc yices  17 s       14 s
 ==========  ==================  ===========  ============  =========  ========
 
-All four are unbounded proofs, and ``k`` is the induction length. The wall
-times come from one ``make formal`` run while the machine's load average was
-about 50 on 8 cores. The CPU times are the user times of sby and its solvers
-from a second run of each proof under ``/usr/bin/time``, and each proof runs
-on one core.
+All six are unbounded proofs, and ``k`` is the induction length. The wall
+times of the first four come from one ``make formal`` run while the
+machine's load average was about 50 on 8 cores. The CPU times are the user
+times of sby and its solvers from a second run of each proof under
+``/usr/bin/time``, and each proof runs on one core. The ``ring`` and
+``wdrr`` times come from a later ``make formal`` run on a busy machine, and
+their CPU times are the process times that sby reports for that run.
 
 ``fifo`` proves that ``sx_fifo`` at a depth of three loses, duplicates and
 reorders nothing and that its count matches its contents. The ordering
@@ -811,31 +815,128 @@ four takes are four cycles. The solver finds a trace in which three takes
 are not enough, so the bound is tight. The checks run in simulation as
 ``LaneServedInTime``, ``HeldCommandEligible`` and ``NoPassingSameChannel``.
 
+``ring`` proves the record ring of ``sx_port_axi`` at its full size: two
+clients, 40 bursts outstanding per client (``MaxOutstanding``), 32-bit ring
+pointers and every RING_SIZE from 0 to 20. The module has no parameters, so
+nothing is reduced. Record heads, ring registers, weights, restart requests
+and both ready signals are free. The harness's subordinate answers any burst
+whose address it has taken, in order per AWID and in any order between the
+two IDs, with OKAY, SLVERR or DECERR at any time, and holds a response until
+its handshake. It may answer before the burst's last beat, which AXI4
+forbids, so every response order that AXI4 allows is covered. Software is
+assumed to keep its side of the contract: ring registers change only in the
+cycle after their write, RING_BASE and RING_SIZE only while the ring is
+disabled and idle, and RING_RDPTR only forward and never past RING_WRPTR.
+The solver picks one burst at its address handshake and the harness follows
+it to its response. The proof shows that:
+
+* Each OKAY of a running ring moves RING_WRPTR by exactly one, and nothing
+  else moves it.
+* The watched burst's response finds RING_WRPTR at the watched burst's own
+  slot, so the ring commits in order. Every earlier burst of the client has
+  committed and no later one has.
+* The first error response halts the ring two cycles after its handshake.
+  From then on nothing commits, and no burst of the client is granted from
+  the cycle of the error's handshake on. The halt ends only after a restart
+  request, once nothing of the client is outstanding.
+* No address of a client's ring is sent again while the watched burst to it
+  waits for its response, so no slot is issued twice while outstanding.
+
+The induction invariants tie the credits to the bursts in flight at the
+subordinate, tie the response register to the last handshake, keep the
+distance from RING_WRPTR to the issue pointer equal to the credits in use
+while the ring runs, keep RING_RDPTR behind RING_WRPTR, and place the
+watched burst at RING_WRPTR plus the responses ahead of it. The properties
+run in simulation as ``CommitOldestInFlight``, ``NoSlotIssuedTwice``,
+``ErrorHalts``, ``NoCommitAfterError``, ``NoGrantAfterError`` and
+``RestartOnRequest`` in ``sx_port_axi``, where the pointers of all bursts in
+flight are kept in order rather than one watched burst.
+
+The proof found one bug. A restart request in the cycle in which the restart
+took effect left the request pending, so the next error halted the ring only
+until its last response was back and the ring then restarted without a
+request. The restart now clears a pending request first.
+
+``wdrr`` proves ``sx_search_wdrr`` at its full size, with 36-bit deficits
+and any weights from 0 to 255, held after the lock. Queues, the ``more``
+flag, prices up to one maximal job and job lengths are free. One job runs at
+a time: picks come only between jobs, a job's stages start from the third
+cycle after its grant while its remaining price covers them, and it ends
+once. No job is queued in the first four cycles, while the weights reach the
+quanta. The harness models each deficit from the rules in :doc:`search`
+with plain adds and a multiply, and the proof shows that:
+
+* Every pick follows the rules. The client not served last is offered the
+  turn first, and only a backlogged client whose deficit is not negative is
+  served.
+* Every deficit equals the model's in every cycle, so the carry-save quanta
+  and the carry-select adds are exact, and the quanta are the weights times
+  133,543,205.
+* No deficit falls below minus one maximal job (133,543,205 cycles) or
+  reaches 256 maximal jobs, so none wraps.
+
+The induction invariants tie the job in service to the last grant and to the
+RTL's price registers, and keep a job's refund below its charge. The pick
+rule and the debt bound run in simulation as ``GrantNotInDebt`` and
+``DebtBounded`` in ``sx_search_wdrr``, and the quantum as the upper bound as
+``CreditBounded``.
+
+The proof found one bug. The pay-off of an idle client added its quantum and
+tested the sign of the sum, which wraps in 36 bits for a client of weight
+129 or more that holds enough credit, for example after it cancelled its
+queued jobs. Such a client was left with up to 4.6 maximal jobs of debt
+instead of none. The pay-off now keeps the sum only for a client in debt.
+
+The wait bound is not proved. From the rules, while client ``c`` is
+backlogged and waits, the other client ``o`` is granted only while its
+charges less its refunds since the wait began are below its quantum
+``w_o x 133,543,205``, so ``c`` is served before ``o`` has been charged
+``(w_o + 1) x 133,543,205`` cycles. That is weaker than the requirement of
+one maximal job: at weights 3:1 a weight-1 client can wait for four maximal
+jobs of the other client's work (see the known issues). The count also
+starts again whenever ``o`` sits out a job end idle while in debt, because
+the pay-off clears that debt, so a client that does so at every job end and
+has its next job queued for the very next pick holds ``c`` off without
+bound. We wrote the bound, with that restart, as a property of the same
+harness with its own induction invariants. Its induction step did not
+finish within 15 minutes at induction lengths 2 and 4 with yices, bitwuzla
+or boolector, so it is not part of ``make formal``. The bound runs in every
+simulation instead, as ``PassedBelowQuantum`` and ``WaitWithinBound`` in
+``sx_search_wdrr``.
+
 We checked that every proof can fail by planting a fault in a copy of the
 RTL and running the proof on it. Each fault below ended in a failed or
 undecided proof, which ``make formal`` reports as a failure.
 
-=========  ==========================================================  =================
-proof      planted fault                                               result
-=========  ==========================================================  =================
-afifo      binary write pointer sent across instead of Gray            counterexample
-afifo      full compare with the top pointer bit only                  counterexample
-afifo      empty flag computed from the read pointer before its step  counterexample
-afifo      read data taken from the next slot                          counterexample
-budget     quota check passes four quarter units over the quota        induction fails
-budget     total check passes four quarter units over 376              induction fails
-budget     held charge never released from the cost                    induction fails
-budget     decimated disable releases its charge and holds it as well  induction fails
-lanes      round-robin pointer never advances                          counterexample
-lanes      same-channel blocking removed                               counterexample
-lanes      lanes filled in one cycle aged search first                 counterexample
-lanes      service bound lowered to three takes                        counterexample
-=========  ==========================================================  =================
+=========  ============================================================  =================
+proof      planted fault                                                 result
+=========  ============================================================  =================
+afifo      binary write pointer sent across instead of Gray              counterexample
+afifo      full compare with the top pointer bit only                    counterexample
+afifo      empty flag computed from the read pointer before its step     counterexample
+afifo      read data taken from the next slot                            counterexample
+budget     quota check passes four quarter units over the quota          induction fails
+budget     total check passes four quarter units over 376                induction fails
+budget     held charge never released from the cost                      induction fails
+budget     decimated disable releases its charge and holds it as well    induction fails
+lanes      round-robin pointer never advances                            counterexample
+lanes      same-channel blocking removed                                 counterexample
+lanes      lanes filled in one cycle aged search first                   counterexample
+lanes      service bound lowered to three takes                          counterexample
+ring       OKAY commits while the ring is halted                         counterexample
+ring       full test against a ring twice the size                       counterexample
+ring       restart request kept through the restart (the old RTL)        counterexample
+wdrr       idle pay-off keeps a wrapped sum (the old RTL)                induction fails
+wdrr       turn offered first to the client served last                  induction fails
+=========  ============================================================  =================
 
 The budget faults need an enable of about twenty cycles before they show, so
 the three-step induction reports them as undecided. A bounded run of 26
 steps found the over-quota enable of the first fault as a real trace at step
-22.
+22. The ring faults were run as bounded runs of 16 and 24 steps with the
+same harness, which found traces at steps 11, 8 and 17. The ``wdrr``
+induction is two steps long, which the first cycles after reset already
+fill, so both of its faults show up in the induction step.
 
 Gate-level simulation
 ---------------------
@@ -913,9 +1014,9 @@ discriminator can finish them. The closed-loop hand-over tests run about 1.6 ms
 past the start block and show the phase following the loop model, not phase
 lock.
 
-Only the FIFO has a formal proof. ``make coverage`` is not part of CI, because
-it repeats every test with instrumented builds and would double the time of a
-CI run. The ordering and ownership rules of the record path, the command port
-and the job queues are checked by simulation only. Only ``sx_ingest`` has been
+``make coverage`` is not part of CI, because it repeats every test with
+instrumented builds and would double the time of a CI run. The record ring's
+commit order and halt are proved, but the rest of the record path, the
+command port and the job queues are checked by simulation only. Only ``sx_ingest`` has been
 simulated as a netlist. No top-level test has run on a netlist of the whole
 block, and no other unit has been started from X.

@@ -160,7 +160,7 @@ test list.
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +144.6 ps (sx_disc, below the target), the other six units +200.8 ps or more, in the table below | +175 ps | `make synth-units` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and this release's changes and not rerun since | 98.5% | 90% | `make coverage` |
-| SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take | 4 of 4 proved, unbounded | all proved | `make formal` |
+| SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job (its wait bound is checked in simulation only) | 6 of 6 proved, unbounded | all proved | `make formal` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 
@@ -211,6 +211,14 @@ the known issues). No other unit has been laid out.
   (`search_share_w3_wait`, listed as failing). The round robin bounds to one
   maximal job only the start of a job queued by a client with nothing else
   queued or running.
+- The search round robin serves a waiting client before the other client
+  has been charged its quantum and one maximal job, but that count starts
+  again whenever the other client sits out a job end idle while in debt,
+  because the pay-off clears the debt. A client that does so at every job
+  end and has its next job queued for the very next pick can hold the other
+  client off without bound. This follows from the rules. No test or trace
+  shows it yet, and the bound itself is checked in simulation only
+  (`WaitWithinBound`), because its proof did not finish.
 - Measured to the OKAY response instead of the last write beat, the last
   full-rate dumps of a worst-aligned 95-visit round land up to 7,354 cycles
   after their last sample at a 500-cycle response

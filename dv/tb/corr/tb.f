@@ -5,3 +5,5 @@ rtl/common/sx_pkg.sv
 +incdir+dv/tb/corr
 dv/tb/corr/tb_corr_pkg.sv
 dv/tb/corr/tb_corr.sv
+dv/coverage/sx_cover_corr.sv
+dv/coverage/sx_cover_corr_prep.sv

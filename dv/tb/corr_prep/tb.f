@@ -8,3 +8,4 @@ rtl/corr/sx_corr_prep.sv
 -f dv/model/model.f
 dv/tb/corr_prep/tb_corr_prep_pkg.sv
 dv/tb/corr_prep/tb_corr_prep.sv
+dv/coverage/sx_cover_corr_prep.sv

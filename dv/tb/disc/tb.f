@@ -4,3 +4,5 @@ rtl/common/sx_pkg.sv
 dv/model/sx_ref_trk_pkg.sv
 dv/tb/disc/tb_disc_pkg.sv
 dv/tb/disc/tb_disc.sv
+dv/coverage/sx_cover_disc.sv
+dv/coverage/sx_cover_disc_intake.sv

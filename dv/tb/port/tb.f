@@ -17,3 +17,4 @@ rtl/port/sx_port_arb.sv
 rtl/port/sx_port_tick.sv
 rtl/port/sx_port.sv
 dv/tb/port/tb_port.sv
+dv/coverage/sx_cover_port.sv

@@ -4,3 +4,4 @@ rtl/common/sx_pkg.sv
 -f rtl/sched/sched.f
 -f dv/model/model.f
 dv/tb/sched/tb_sched.sv
+dv/coverage/sx_cover_sched.sv

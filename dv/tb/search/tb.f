@@ -19,3 +19,5 @@ rtl/search/sx_search_handover.sv
 rtl/search/sx_search_result.sv
 rtl/search/sx_search.sv
 dv/tb/search/tb_search.sv
+dv/coverage/sx_cover_search.sv
+dv/coverage/sx_cover_search_fft.sv

@@ -11,3 +11,4 @@ rtl/search/sx_search_refine.sv
 rtl/search/sx_search_core.sv
 dv/tb/search_core/tb_search_core_pkg.sv
 dv/tb/search_core/tb_search_core.sv
+dv/coverage/sx_cover_search_core.sv

@@ -7,3 +7,4 @@ rtl/search/sx_search_fft_bfly.sv
 rtl/search/sx_search_fft_scan.sv
 rtl/search/sx_search_fft.sv
 dv/tb/search_fft/tb_search_fft.sv
+dv/coverage/sx_cover_search_fft.sv

@@ -8,4 +8,6 @@ interface sx_tb_ctl_if;
   logic    hold_intake;
   longint  core_cycles;
   logic [1:0] irq;
+  // Correlation shapes whose closed-loop channel passed its tracking checks
+  logic [3:0] shape_tracked = '0;
 endinterface

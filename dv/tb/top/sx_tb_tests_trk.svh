@@ -176,7 +176,7 @@ class sx_tb_trk_test extends sx_tb_test;
       n = rec.taps();
       // Slot k of the record holds tap k - N, so tap j sits in slot j - 4 + N
       for (int j = 4 - n; j <= 4 + n; j++) begin
-        int slot = j - 4 + n;
+        int  slot = j - 4 + n;
         real i = real'($signed(rec.data[80+48*slot+:24]));
         real q = real'($signed(rec.data[104+48*slot+:24]));
         env_sum[j] += $sqrt(i * i + q * q);
@@ -259,6 +259,8 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
     env.poll(1);
     sort_records();
     check_tracking();
+    // Two edges so the shape cover points see the checked flags
+    repeat (2) @(posedge vifs.ctl.clk);
   endtask
 
   function void check_tracking();
@@ -347,6 +349,7 @@ class sx_tb_test_trk_pullin extends sx_tb_trk_test;
                       t.recs[t.recs.size()-1].cn0(),
                       t.recs.size()
                       ));
+      if (locked == 8 && closer) vifs.ctl.shape_tracked[int'(t.shape)] = 1'b1;
       pulled &= locked == 8 && closer;
     end
   endfunction

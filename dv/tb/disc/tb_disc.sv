@@ -337,8 +337,10 @@ module tb_disc;
       plan_intervals();
       drive();
       disable_midway();
-      // All taps zero
-      queue.push_back(shaped(20, ShapeBoc, 2, 0.0, 0.0, 0.0, 4, 1'b0));
+      // All taps zero, at every N
+      for (int n = 2; n <= 4; n++) begin
+        queue.push_back(shaped(18 + n, ShapeBoc, n, 0.0, 0.0, 0.0, 4, 1'b0));
+      end
       drive();
     end
     drain();
@@ -346,7 +348,7 @@ module tb_disc;
     board.check(losses == 0, $sformatf("%0d lost intervals at visit pace", losses));
     board.report();
     if (part == "corners") begin
-      board.check(board.case_seen[1] >= 3 && board.case_seen[0] >= 1 && board.invalid_seen >= 4,
+      board.check(board.case_seen[1] >= 3 && board.case_seen[0] >= 3 && board.invalid_seen >= 4,
                   $sformatf(
                   "corner cases not reached: case 1 %0d, case 0 %0d, invalid %0d",
                   board.case_seen[1],

@@ -130,6 +130,7 @@ module tb_search;
   int closed_checked;
   int stale_checked;
   int cancels_checked;
+  int handover_cancels_checked;
   longint latency_max;
   longint latency_bound;
   logic latency_watch;
@@ -554,8 +555,67 @@ module tb_search;
     return (real'(peak >= 64 ? peak - 128 : peak) + delta) * 62.5;
   endfunction
 
+  // Forward hand-over steps in the lane log: state read, eight reads, eight
+  // writes and the enable, all accepted
+  function automatic int forward_steps(int chan);
+    int step = 0;
+    foreach (lane_log[k]) begin
+      lane_log_t e = lane_log[k];
+      logic expected;
+      if (int'(e.chan) != chan || e.status != AdmitAccepted) return step;
+      if (step == 0) expected = e.cmd.op == OpStateRead;
+      else if (step <= HandoverWords)
+        expected = e.cmd.op inside {OpCfgRead, OpCtlRead} && word_of(e.cmd.word) == step - 1;
+      else if (step <= 2 * HandoverWords)
+        expected = e.cmd.op inside {OpCfgWrite, OpCtlWrite} && word_of(
+            e.cmd.word
+        ) == step - HandoverWords - 1;
+      else expected = e.cmd.op == OpEnable;
+      if (!expected) return step;
+      step++;
+    end
+    return step;
+  endfunction
+
+  function automatic logic handover_sequence_complete(int chan);
+    return forward_steps(chan) == 2 * HandoverWords + 2;
+  endfunction
+
+  // A hand-over cancelled after s commands: the writes among them are undone
+  // newest first with the saved words, the record names step s as the first
+  // not issued, and the channel stays disabled with its old words
+  task automatic check_cancelled_handover(int chan, admit_e outcome, int stop_step);
+    int issued = forward_steps(chan);
+    int written = issued > HandoverWords + 1 ? issued - HandoverWords - 1 : 0;
+    handover_cancels_checked++;
+    check(lane_log.size() == issued + written, $sformatf(
+          "cancelled hand-over: %0d commands after %0d forward steps, expected %0d",
+          lane_log.size(),
+          issued,
+          issued + written
+          ));
+    for (int k = issued; k < lane_log.size(); k++) begin
+      int undo = written - 1 - (k - issued);
+      check(lane_log[k].cmd.op inside {OpCfgWrite, OpCtlWrite} && word_of(lane_log[k].cmd.word
+            ) == undo && lane_log[k].cmd.data == lane_before[undo], $sformatf(
+            "cancelled hand-over: undo command %0d wrong", k));
+    end
+    check(stop_step == issued && outcome == AdmitAccepted, $sformatf(
+          "cancelled hand-over: record names step %0d with outcome %0d, expected step %0d",
+          stop_step,
+          outcome,
+          issued
+          ));
+    check(!lane_enabled[chan], "cancelled hand-over enabled the channel");
+    for (int w = 0; w < HandoverWords; w++) begin
+      check(lane_regs[chan][w] == lane_before[w], $sformatf(
+            "cancelled hand-over changed word %0d", w));
+    end
+  endtask
+
   // Hand-over checks against the lane log
-  task automatic check_handover(int c, srch_job_t job, logic [RecordW-1:0] d);
+  task automatic check_handover(int c, srch_job_t job, logic [RecordW-1:0] d,
+                                logic cancel_sent = 1'b0);
     int n = lane_log.size();
     int chan = int'(job.handover_chan);
     admit_e outcome = admit_e'(d[26:24]);
@@ -601,6 +661,13 @@ module tb_search;
       if (err < -length / 2.0) err += length;
       if (absolute(err) > 1.0e-5)
         fail($sformatf("projected code phase %f, expected %f", got, wrapped));
+    end
+
+    // A cancel stops the sequence after the command in flight and undoes the
+    // writes already made, as for a refusal, unless the enable was sent
+    if (cancel_sent && !handover_sequence_complete(chan)) begin
+      check_cancelled_handover(chan, outcome, stop_step);
+      return;
     end
 
     // Command sequence: state, eight reads, eight writes, enable, undo on refusal
@@ -725,7 +792,7 @@ module tb_search;
           if (d[12]) begin
             check(e.job.handover && r.detected && !r.invalid_snap && !early_cancel,
                   "hand-over on a job that should have none");
-            check_handover(c, e.job, d);
+            check_handover(c, e.job, d, e.cancel_sent);
           end else begin
             check(!(e.job.handover && r.detected && !r.invalid_snap && !e.cancel_sent),
                   "hand-over missing");
@@ -872,6 +939,30 @@ module tb_search;
     check(!tag_valid, "tag model still valid after a cut");
     submit(0, make_job(0, 0, 0, 1, 1, 0), slot);
     wait_idle(400_000);
+  endtask
+
+  // Detecting hand-over jobs cancelled before the first command, among the
+  // reads, among the writes and just before the enable
+  task automatic handover_cancels();
+    int cut[] = '{0, 1, 5, 10, 13, 16};
+    int slot;
+    job_status_e status;
+    enable_refuse_percent = 0;
+    foreach (cut[k]) begin
+      srch_job_t j = make_job(k % 2, 1'b0, 1'b1, 1'b0, 1'b1, 0);
+      submit(k % 2, j, slot);
+      begin
+        longint since = cycle;
+        while (!dut.u_handover.start_i && cycle - since < 2_000_000) @(posedge clk);
+        check(dut.u_handover.start_i, "the detecting job never started its hand-over");
+      end
+      while (lane_log.size() < cut[k]) @(posedge clk);
+      cancel(k % 2, slot, status);
+      check(status == JobAccepted, "cancel during the hand-over refused");
+      wait_idle(400_000);
+    end
+    check(handover_cancels_checked >= 4, $sformatf(
+          "only %0d cancelled hand-overs were checked", handover_cancels_checked));
   endtask
 
   // Random traffic from both clients with cancels and hand-overs
@@ -1112,6 +1203,8 @@ module tb_search;
     end else if (runs == "share_w3_wait") begin
       share_run(3, 1, 1'b1, 1'b0, 6, 200);
       share_run(3, 1, 1'b0, 1'b0, 6, 200);
+    end else if (runs == "handover_cancel") begin
+      handover_cancels();
     end else begin
       directed();
       $display("random traffic");
@@ -1136,10 +1229,13 @@ module tb_search;
         "records %0d, fine %0d, hand-overs %0d (refused %0d, stale %0d, closed loop %0d), cancels %0d, deficit checks %0d, checks %0d",
         records_seen, fine_checked, handovers_checked, refusals_checked, stale_checked,
         closed_checked, cancels_checked, deficit_checks, checks);
-    if (fine_checked == 0 || handovers_checked == 0 || refusals_checked == 0 ||
+    if (runs == "handover_cancel") begin
+      if (handovers_checked == 0 || cancels_checked == 0) fail("a feature went unchecked");
+    end else if (fine_checked == 0 || handovers_checked == 0 || refusals_checked == 0 ||
         (runs == "control" && (cancels_checked == 0 || stale_checked == 0 || closed_checked == 0)) ||
-        deficit_checks == 0)
+        deficit_checks == 0) begin
       fail("a feature went unchecked");
+    end
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -708,6 +708,157 @@ assignments, so they have no points. In ``sx_corr_lanes`` the arms of
 ``lane_multiple`` are never counted although they run on every setup, because
 Verilator unrolls the lane loop and folds the case for each constant lane.
 
+Cover points
+~~~~~~~~~~~~
+
+The test plan's corner cases and error cases are ``cover property``
+statements. Most of them sit in bind modules under ``dv/coverage`` (one file
+per bound module, ``sx_cover_<module>.sv``, each with its own ``bind``), so
+the RTL keeps its line numbers. The benches list the bind files of the
+modules that they instantiate. The points that were already ``SX_COVER``
+properties of ``sx_sched_tick`` and ``sx_loop`` count as they are. A bind
+module compiles to nothing without assertions (``SX_NO_ASSERT`` or
+``SYNTHESIS``), and Verilator counts its points with ``--coverage-user``.
+
+Each condition is written from the specification. The bind module reads
+the ports and a few internal signals of the bound module, but it decides
+the event on its own: the discriminator's case is recomputed from the tap
+envelopes with the table of :doc:`disc`, an epoch end is read from the lanes
+that open the next epoch, and the command port's writes are matched against
+the visits that the bound scheduler has issued and not yet written back.
+
+The tests named below hit each point in a ``--coverage-user`` build of the
+benches with the plusargs of ``dv/tests.list``. A test that is not named may
+hit a point as well, because only the tests listed here were run for this
+table. The top-level build of that run still held the two ingest event
+points in ``sx_cover_top`` on the same ingest output, so ``reset_fe`` is
+named for the front-end restart from that binding.
+
+============================================  ==========================  ====================================================
+point                                         bound in                    tests
+============================================  ==========================  ====================================================
+Epoch ends on the first sample of a block     ``sx_corr``                 epoch_edges, mode_reconfig_in_engine and 3 more
+Epoch ends on the last sample of a block      ``sx_corr``                 epoch_edges, overflow_short, corr_unit and 2 more
+Peak between the right edge taps              ``sx_disc_code``            epoch_edges, disc_sweep, disc_corners and 12 more
+Peak between the left edge taps               ``sx_disc_code``            epoch_edges, disc_sweep, disc_corners and 12 more
+Peak beyond the right edge tap                ``sx_disc_code``            epoch_edges, disc_sweep, disc_sign and 10 more
+Peak beyond the left edge tap                 ``sx_disc_code``            epoch_edges, disc_sweep, disc_sign and 9 more
+ε met exactly                                 ``sx_disc_code``            disc_corners
+Case 0 at N = 2                               ``sx_disc_code``            disc_corners, disc_unit
+Case 1 at N = 2                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 1 more
+Case 2 at N = 2                               ``sx_disc_code``            disc_sweep, disc_sign, disc_unit and 7 more
+Case 3 at N = 2                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 7 more
+Case 4 at N = 2                               ``sx_disc_code``            disc_sweep, disc_sign, disc_unit and 7 more
+Case 5 at N = 2                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 12 more
+Case 6 at N = 2                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 12 more
+Case 7 at N = 2                               ``sx_disc_code``            disc_sweep, disc_sign, disc_unit and 9 more
+Case 8 at N = 2                               ``sx_disc_code``            disc_sweep, disc_sign, disc_unit and 5 more
+Case 9 at N = 2                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 8 more
+Case 10 at N = 2                              ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 2 more
+Case 0 at N = 3                               ``sx_disc_code``            disc_corners, disc_unit
+Case 1 at N = 3                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 1 more
+Case 2 at N = 3                               ``sx_disc_code``            epoch_edges, disc_sweep, disc_sign and 5 more
+Case 3 at N = 3                               ``sx_disc_code``            epoch_edges, disc_sweep, disc_corners and 4 more
+Case 4 at N = 3                               ``sx_disc_code``            epoch_edges, disc_sweep, disc_sign and 3 more
+Case 5 at N = 3                               ``sx_disc_code``            epoch_edges, disc_sweep, disc_corners and 10 more
+Case 6 at N = 3                               ``sx_disc_code``            epoch_edges, disc_sweep, disc_corners and 9 more
+Case 7 at N = 3                               ``sx_disc_code``            epoch_edges, disc_sweep, disc_sign and 3 more
+Case 8 at N = 3                               ``sx_disc_code``            epoch_edges, disc_sweep, disc_sign and 4 more
+Case 9 at N = 3                               ``sx_disc_code``            epoch_edges, disc_sweep, disc_corners and 5 more
+Case 10 at N = 3                              ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 1 more
+Case 0 at N = 4                               ``sx_disc_code``            disc_corners
+Case 1 at N = 4                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 1 more
+Case 2 at N = 4                               ``sx_disc_code``            disc_sweep, disc_sign, disc_unit and 5 more
+Case 3 at N = 4                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 6 more
+Case 4 at N = 4                               ``sx_disc_code``            disc_sweep, disc_sign, disc_unit and 4 more
+Case 5 at N = 4                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 8 more
+Case 6 at N = 4                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 8 more
+Case 7 at N = 4                               ``sx_disc_code``            disc_sweep, disc_sign, disc_unit and 3 more
+Case 8 at N = 4                               ``sx_disc_code``            disc_sweep, disc_sign, disc_unit and 4 more
+Case 9 at N = 4                               ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 5 more
+Case 10 at N = 4                              ``sx_disc_code``            disc_sweep, disc_corners, disc_sign and 1 more
+BPSK(1) channel tracked                       ``sx_tb_ctl_if`` (bench)    trk_pullin
+BOC(1,1) channel tracked                      ``sx_tb_ctl_if`` (bench)    trk_pullin
+CBOC channel tracked                          ``sx_tb_ctl_if`` (bench)    trk_pullin
+TMBOC channel tracked                         ``sx_tb_ctl_if`` (bench)    trk_pullin
+FREQ_LO written, block in the engine          ``sx_sched``                sched_unit
+FREQ_HI written, block in the engine          ``sx_sched``                mode_reconfig_in_engine, sched_unit
+RATE written, block in the engine             ``sx_sched``                sched_unit
+CODE_RATE written, block in the engine        ``sx_sched``                sched_unit
+SLEW written, block in the engine             ``sx_sched``                sched_unit
+TRACK written, block in the engine            ``sx_sched``                sched_unit
+LOOP written, block in the engine             ``sx_sched``                sched_unit
+LOOP_BW written, block in the engine          ``sx_sched``                sched_unit
+Loop control write, block in the engine       ``sx_sched``                sched_unit
+Disable, block in the engine                  ``sx_sched``                mode_reconfig_in_engine, sched_unit, sys_isolation
+Search cancelled while queued                 ``sx_search``               search_unit, sys_isolation
+Search cancelled in the capture               ``sx_search_core``          search_core_unit, search_core_tap56
+Search cancelled in the grid                  ``sx_search_core``          search_core_unit, search_core_tap56
+Search cancelled in the refinement            ``sx_search_core``          search_core_unit, search_core_tap56
+Search cancelled in the fine pass             ``sx_search_core``          search_core_unit, search_core_tap56
+Search cancelled in the fine-frequency stage  ``sx_search``               search_unit, sys_search_cancel_fft
+Search cancelled in the FFT butterflies       ``sx_search_fft``           search_unit, search_fft_unit, sys_search_cancel_fft
+Search cancelled in the FFT peak scan         ``sx_search_fft``           search_fft_unit
+Search cancelled in the hand-over             ``sx_search``               search_handover_cancel
+FIFO overflow gap while channels track        ``sx_top``                  overflow_short, sys_tick_span
+Epoch across a gap dumped invalid             ``sx_corr``                 overflow_short, reset_fe, corr_unit and 2 more
+Error: FIFO overflow                          ``sx_ingest``               ingest_saturation
+Error: front-end reset                        ``sx_ingest``               ingest_saturation, reset_fe
+Error: time-base break                        ``sx_ingest``               ingest_saturation
+Error: ring overrun, block treated void       ``sx_corr_prep``            overflow_short, corr_unit, sys_tick_span
+Error: accumulator saturation                 ``sx_corr``                 corr_unit
+Error: interval lost to full entries          ``sx_disc_intake``          disc_unit, rel_lost_overrun
+Error: stale command dropped                  ``sx_sched``                sched_unit
+Error: enable over quota                      ``sx_sched``                sched_unit, mode_admission
+Error: enable over total                      ``sx_sched``                sched_unit
+Error: enable busy                            ``sx_sched``                mode_reconfig_in_engine, sched_unit, mode_admission
+Error: enable not locked                      ``sx_sched``                sched_unit, mode_admission
+Error: job refused                            ``sx_port``                 port_unit, sys_isolation
+Error: queue full                             ``sx_search``               search_unit, sys_isolation
+Error: write outside client 0's partition     ``sx_port``                 port_unit
+Error: write outside client 1's partition     ``sx_port``                 port_unit
+Error: read outside the partition             ``sx_port``                 port_unit
+Error: write to a locked register             ``sx_port``                 port_unit
+Error: job cancelled, in its record           ``sx_search``               search_unit, sys_search_cancel_fft and 1 more
+Error: hand-over refused, in its record       ``sx_search``               search_unit
+Error: record dropped (FIFO or ring full)     ``sx_port``                 port_unit, axi_slverr, sys_isolation
+Error: AXI write error                        ``sx_port``                 port_unit, axi_slverr, sys_isolation
+Error: loss of lock                           ``sx_loop`` (RTL)           loop_unit
+Core reset alone in mid-traffic               ``sx_top``                  reset_core
+Front-end reset alone in mid-traffic          ``sx_top``                  reset_fe
+Tick with a span in its mask                  ``sx_sched``                sched_unit, sys_tick_span
+Tick with a disable in its mask               ``sx_sched_tick`` (RTL)     sched_unit
+Tick with a hand-over in its mask             ``sx_sched``                sched_unit
+============================================  ==========================  ====================================================
+
+Some conditions need a word. The peak of an interval lies *between the edge
+taps* when the two edge taps of one side are the two largest envelopes of
+the array, and *beyond the edge* when the largest envelope is at the edge tap
+and the virtual correlator outside the array (``U_vR`` or ``U_vL``) is at
+least the tap inside it, because the envelope then still rises at the edge.
+*ε met exactly* is ``64 U_t = eps U_max`` with ``U_t`` not zero. An epoch
+ends on the first sample of a block when lane 0 alone closes it in the
+first compute cycle of a full-rate visit, and on the last sample when a
+full-rate visit closes its epoch with no boundary inside the visit. A write
+is *in the engine* when the scheduler takes it on its command port while the
+channel has a visit issued and not yet written back. The four correlation
+shapes are not visible in the RTL, which tracks CBOC and TMBOC through the
+BOC(1,1) replica, so ``sx_cover_signal`` is bound into the bench's control
+interface and counts a shape once a closed-loop channel of that shape has
+passed the ``trk_pullin`` checks.
+
+The ring overrun of the Errors table is covered only by its first half. The
+engine treats a block that the ring overwrote as void (``RingOverrun``, hit
+in ``overflow_short`` and ``corr_unit`` when a posted block is overwritten
+before its visit), but no RTL path posts the ingest event of kind 4 that
+:doc:`interface` lists for it, so there is no point and no test for its
+report to the clients. The new test ``search_handover_cancel`` cancels six
+detecting hand-over jobs before the first command, among the reads, among
+the writes and just before the enable, and checks the command log, the undo
+of every write made, the first step not issued in the record and the
+channel's words. The ``disc_corners`` test now sends an all-zero interval at
+every ``N``.
+
 Formal proofs
 -------------
 

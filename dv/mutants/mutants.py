@@ -103,13 +103,26 @@ def read_table():
     return [dict(zip(COLUMNS, line.split("\t"))) for line in lines if line]
 
 
+def within(candidate, ranges):
+    """Whether a candidate line lies in one of the FILE[:FIRST-LAST] ranges."""
+    if not ranges:
+        return True
+    for text in ranges:
+        path, _, span = text.partition(":")
+        first, _, last = span.partition("-")
+        if candidate[0] == path and int(first or 1) <= candidate[1] <= int(last or candidate[1]):
+            return True
+    return False
+
+
 def draw(args):
     rows = read_table()
-    next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [args.first_id - 1]) + 1
     taken = {(row["file"], row["line"]) for row in rows}
     added = []
     for kind, count in (("control", args.count - args.count // 2), ("data", args.count // 2)):
-        pool = [c for c in candidate_lines(args.unit) if c[2] == kind and (c[0], str(c[1])) not in taken]
+        pool = [c for c in candidate_lines(args.unit) if c[2] == kind and (c[0], str(c[1])) not in taken
+                and within(c, args.only)]
         for path, number, _, text in shuf(pool, count, args.seed + kind):
             _, new = mutate(text)
             added.append({
@@ -154,15 +167,21 @@ def prove_equivalent(row, work, timeout):
     os.makedirs(proof)
     with open(os.path.join(ROOT, row["file"])) as handle:
         top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
-    sources = [os.path.join(ROOT, "rtl", "common", "sx_pkg.sv")]
-    sources += [os.path.join(ROOT, "rtl", row["unit"], name)
-                for name in sorted(os.listdir(os.path.join(ROOT, "rtl", row["unit"])))
-                if name.endswith("_pkg.sv")]
+    # Packages first, then every module of the unit and of rtl/common, so that
+    # a module with submodules elaborates. Only the gate side reads the mutant.
+    def listing(folder):
+        return [os.path.join("rtl", folder, name)
+                for name in sorted(os.listdir(os.path.join(ROOT, "rtl", folder))) if name.endswith(".sv")]
+    files = listing("common") + listing(row["unit"])
+    packages = [name for name in files if name.endswith("_pkg.sv")]
+    packages.sort(key=lambda name: name != os.path.join("rtl", "common", "sx_pkg.sv"))
+    files = packages + [name for name in files if not name.endswith("_pkg.sv")]
     include = "-I " + os.path.join(ROOT, "rtl", "common")
     sections = []
-    for side, path in (("gold", os.path.join(ROOT, row["file"])), ("gate", os.path.join(work, row["file"]))):
-        sections.append("[%s]\nread_slang -DSYNTHESIS %s %s %s --top %s\nprep -top %s\nmemory_map\n"
-                        % (side, include, " ".join(sources), path, top, top))
+    for side, base in (("gold", ROOT), ("gate", work)):
+        sources = [os.path.join(base if name == row["file"] else ROOT, name) for name in files]
+        sections.append("[%s]\nread_slang -DSYNTHESIS %s %s --top %s\nprep -top %s\nmemory_map\n"
+                        % (side, include, " ".join(sources), top, top))
     with open(os.path.join(proof, "proof.eqy"), "w") as handle:
         handle.write("\n".join(sections) + "\n[strategy sat]\nuse sat\n")
     try:
@@ -254,6 +273,10 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("test")
     draw_parser.add_argument("--seed", default="sx")
+    draw_parser.add_argument("--only", action="append", metavar="FILE[:FIRST-LAST]",
+                             help="draw only from these files or line ranges (repeatable)")
+    draw_parser.add_argument("--first-id", type=int, default=1,
+                             help="lowest id to give, for a block of ids kept apart from other draws")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="*")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())

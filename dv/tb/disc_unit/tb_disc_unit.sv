@@ -1253,6 +1253,17 @@ module tb_disc_unit;
         d.corr[tap].q = acc_t'($rtoi(value * $sin(2.0 * Pi * phase)));
         u[tap] = $sqrt(real'(d.corr[tap].i) ** 2 + real'(d.corr[tap].q) ** 2);
       end
+
+      // Loud taps outside the window on every other point
+      // Only taps 4 - N .. 4 + N may be used, so these must change nothing.
+      if (index % 2 == 1) begin
+        for (int tap = 0; tap < NumTaps; tap++) begin
+          if (tap < 4 - n || tap > 4 + n) begin
+            d.corr[tap].i = acc_t'($rtoi(1.5 * amplitude * $cos(2.0 * Pi * (phase + 0.25))));
+            d.corr[tap].q = acc_t'($rtoi(1.5 * amplitude * $sin(2.0 * Pi * (phase + 0.25))));
+          end
+        end
+      end
       model_code(u, n, 2, model_case, model_tau);
       send(d, 20);
       wait_results(first_result + 1);

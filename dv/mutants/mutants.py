@@ -169,6 +169,8 @@ def prove_equivalent(row, work, timeout):
         top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
     # Packages first, then every module of the unit and of rtl/common, so that
     # a module with submodules elaborates. Only the gate side reads the mutant.
+    # The submodules are the same on both sides, so we keep them as boxes whose
+    # outputs are free, which proves the mutated module for any submodule.
     def listing(folder):
         return [os.path.join("rtl", folder, name)
                 for name in sorted(os.listdir(os.path.join(ROOT, "rtl", folder))) if name.endswith(".sv")]
@@ -180,8 +182,9 @@ def prove_equivalent(row, work, timeout):
     sections = []
     for side, base in (("gold", ROOT), ("gate", work)):
         sources = [os.path.join(base if name == row["file"] else ROOT, name) for name in files]
-        sections.append("[%s]\nread_slang -DSYNTHESIS %s %s --top %s\nprep -top %s\nmemory_map\n"
-                        % (side, include, " ".join(sources), top, top))
+        sections.append("[%s]\nread_slang --best-effort-hierarchy -DSYNTHESIS %s %s --top %s\n"
+                        "hierarchy -top %s\nblackbox =* =%s %%d\nprep -top %s\nmemory_map\n"
+                        % (side, include, " ".join(sources), top, top, top, top))
     with open(os.path.join(proof, "proof.eqy"), "w") as handle:
         handle.write("\n".join(sections) + "\n[strategy sat]\nuse sat\n")
     try:

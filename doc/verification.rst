@@ -621,6 +621,34 @@ when the test fails on its own checks, assertions or cycle watchdog; a build
 error or a wall-clock timeout is not a kill. Each unit's rows join CI once its
 own tests pass.
 
+A draw can be kept to some files or line ranges with ``--only FILE:FIRST-LAST``
+(repeatable), for example to give a module its own rows or to keep off lines
+that are being changed, and ``--first-id`` starts the new ids at a given
+number. A surviving row stays in the table. It is answered by a stronger test,
+or by an eqy proof of the mutated module against the original, listed in
+``dv/mutants/equivalent.tsv`` with its reason.
+
+The rows of the search, discriminator and loop units were run one unit at a
+time with ``python3 dv/mutants/mutants.py run <unit> -j 2``, the runner of
+``make mutants``, with these results.
+
+=======  ====  ======  ==========  ======  ================================
+unit     rows  killed  equivalent  waived  tests
+=======  ====  ======  ==========  ======  ================================
+search   9     8       0           1       search_unit, search_core_unit,
+                                           search_fft_unit
+disc     9     8       1           0       disc_unit, disc_sweep
+loop     9     9       0           0       loop_unit
+=======  ====  ======  ==========  ======  ================================
+
+The runs took 2,125 s (search), 2,134 s (loop) and 663 s (disc) of wall
+time on a shared machine whose load average ran from 27 to over 90, so they
+are far above what an idle machine needs. Most of a row's time is its
+testbench build. The search rows run ``search_unit`` (136 s when run by
+itself on that machine) four times and ``search_core_unit`` (94 s) twice, and
+the disc row M79 adds its eqy proof of 986 partitions (9 minutes at ``-j 2``
+on that machine).
+
 Coverage
 --------
 

@@ -641,13 +641,12 @@ disc     9     8       1           0       disc_unit, disc_sweep
 loop     9     9       0           0       loop_unit
 =======  ====  ======  ==========  ======  ================================
 
-The runs took 2,125 s (search), 2,134 s (loop) and 663 s (disc) of wall
-time on a shared machine whose load average ran from 27 to over 90, so they
-are far above what an idle machine needs. Most of a row's time is its
-testbench build. The search rows run ``search_unit`` (136 s when run by
-itself on that machine) four times and ``search_core_unit`` (94 s) twice, and
-the disc row M79 adds its eqy proof of 986 partitions (9 minutes at ``-j 2``
-on that machine).
+The last runs took 374 s (search), 663 s (disc) and 258 s (loop) of wall
+time on a shared machine with a load average of 12 to 60. Under a load
+average above 60 the first search and loop runs took about 2,130 s each.
+Most of a row's time goes into its testbench build. The search rows run
+``search_unit`` four times and ``search_core_unit`` twice, and the disc row
+M79 adds an eqy proof of 986 partitions.
 
 Coverage
 --------

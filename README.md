@@ -210,8 +210,8 @@ except where a row says otherwise.
 ring macros) through the whole ASAP7 flow: every net routed, no router DRC
 violation, and no setup or hold violation at the slow and fast corners (worst
 setup slack +423 ps), on an earlier release of the RTL. `make pnr
-PNR_UNIT=sx_sched` was run once and stopped in clock tree synthesis (see
-the known issues). No other unit has been laid out.
+PNR_UNIT=sx_sched` has not finished in two attempts (see the known issues).
+No other unit has been laid out.
 
 ## Known issues
 
@@ -306,6 +306,12 @@ the known issues). No other unit has been laid out.
   overflow, at +2.5 ps setup at the slow corner and -7.5 ps hold at the fast
   corner (35 endpoints, mostly outputs, before detailed route's repair), and
   was killed for lack of memory in detailed route at 16.97 GB, with other
-  jobs beside it. A single latency per clock is pessimistic by about 140 ps
-  for hold at the fast corner's outputs and the slow corner's inputs.
-  `make pnr-report` has not yet read a finished layout.
+  jobs beside it. Detailed route was started again from that global route
+  (the scheduler's RTL differs from it in assertions only, which synthesis
+  leaves out) and was stopped after 60 minutes at 20% of its first pass,
+  with 14.1 GB in use and no violation so far, because it and the other
+  jobs of the machine had run out of memory. The layout of `sx_sched` needs
+  the machine to itself for detailed route. A single latency per clock is
+  pessimistic by about 140 ps for hold at the fast corner's outputs and the
+  slow corner's inputs. `make pnr-report` has not yet read a finished
+  layout.

@@ -621,6 +621,41 @@ when the test fails on its own checks, assertions or cycle watchdog; a build
 error or a wall-clock timeout is not a kill. Each unit's rows join CI once its
 own tests pass.
 
+The record path has five rows written by hand (M63 to M67), because the draw
+picks lines across a whole unit and did not reach it. Each applies one
+operator of the script's list to the credit check against MaxOutstanding,
+the order-queue slot that lets the next burst be taken while the current one
+is fetched, the engine-before-tick class mask, the RING_CTRL idle bit and the
+tick record's wait behind a pending event. M66 sits among the last lines of
+``sx_port_axi.sv``, where assertions get added, so the runner finds it by its
+unique text once the line moves.
+
+The ingest, corr, sched and port rows of this release gave the results
+below. The ingest rows were run with ``python3 dv/mutants/mutants.py run
+ingest -j 2``, as ``make mutants`` runs them. For the other three units the
+scratch builds were too slow on the loaded machine, so we ran one row of
+each bench the same way and every other row with the script's own steps and
+checks, but starting from a copy of that first build. Only the C++ files whose
+generated text had changed were then compiled again.
+
+======  ====  ======  =================  =======  ======================
+unit    rows  killed  proved equivalent  waived   not run yet
+======  ====  ======  =================  =======  ======================
+ingest  10    9       1 (M03)            0        0
+corr    10    6       0                  0        4 (M06, M07, M09, M10)
+sched   11    6       0                  1 (M17)  4 (M29, M34, M35, M36)
+port    18    14      1 (M62)            0        3 (M12, M14, M67)
+total   49    35      2                  1        11
+======  ====  ======  =================  =======  ======================
+
+The times are wall-clock times of a build and a run, taken while the
+machine's load average was between 12 and 95 on 8 cores. The ingest unit's
+ten rows took 461 s at ``-j 2``. A scratch build and run took 1,232 s for a
+corr row, 105 s for a ``corr_prep`` row, 1,291 s for a sched row and 3,040 to
+3,057 s for a port row, with three port rows built side by side. With the objects
+reused, a row took 33 to 1015 s. Because ``make mutants`` builds every row from
+scratch, the table does not fit in CI's half hour at these build times.
+
 Coverage
 --------
 

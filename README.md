@@ -161,7 +161,8 @@ test list.
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +144.6 ps (sx_disc, below the target), the other six units +200.8 ps or more, in the table below | +175 ps | `make synth-units` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and this release's changes and not rerun since | 98.5% | 90% | `make coverage` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take | 4 of 4 proved, unbounded | all proved | `make formal` |
-| planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
+| planted faults of ingest, corr, sched and port (49 rows) | 35 killed, 2 proved equivalent, 1 waived, 11 not run yet | all killed, at most two waived in the table | `make mutants` (each unit's rows, see `doc/verification.rst`) |
+| planted faults of loop, search and disc (13 rows), from the run before the record-path rows were added | 12 killed, 1 waived | all killed, at most two waived in the table | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 
 The latency targets run from the front-end edge that delivers an epoch's
@@ -222,8 +223,11 @@ the known issues). No other unit has been laid out.
   in part. The tests print the overlap and do not require a minimum. The
   halt test runs the failing client at a 2,000-cycle response, because at
   500 cycles the engine's pace never fills all 40 credits.
-- The record path's new logic (credits, eight-cycle bursts, classes, the idle
-  bit) has no planted fault in the mutant table yet.
+- `make mutants` builds the row's bench from scratch for every row, so it
+  does not fit CI's half hour. While the machine's load average was 60 to 95
+  on 8 cores, one scratch build and run took about 21 minutes for a corr or
+  sched row and 51 minutes for a port row. See `doc/verification.rst` for the
+  measured times.
 - `sys_search_fair200` and `sys_search_fair200_w3` (`make test-long`) fail.
   The two clients take turns, so every job recaptures its snapshot, and 200
   jobs of the victim need about 3.3 s of simulated time. The listed runs stop

@@ -642,10 +642,10 @@ generated text had changed were then compiled again.
 unit    rows  killed  proved equivalent  waived   not run yet
 ======  ====  ======  =================  =======  ======================
 ingest  10    9       1 (M03)            0        0
-corr    10    6       0                  0        4 (M06, M07, M09, M10)
+corr    10    7       1 (M06)            0        2 (M09, M10)
 sched   11    6       0                  1 (M17)  4 (M29, M34, M35, M36)
 port    18    14      1 (M62)            0        3 (M12, M14, M67)
-total   49    35      2                  1        11
+total   49    36      3                  1        9
 ======  ====  ======  =================  =======  ======================
 
 The times are wall-clock times of a build and a run, taken while the

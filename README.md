@@ -161,7 +161,7 @@ test list.
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +144.6 ps (sx_disc, below the target), the other six units +200.8 ps or more, in the table below | +175 ps | `make synth-units` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and this release's changes and not rerun since | 98.5% | 90% | `make coverage` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take | 4 of 4 proved, unbounded | all proved | `make formal` |
-| planted faults of ingest, corr, sched and port (49 rows) | 35 killed, 2 proved equivalent, 1 waived, 11 not run yet | all killed, at most two waived in the table | `make mutants` (each unit's rows, see `doc/verification.rst`) |
+| planted faults of ingest, corr, sched and port (49 rows) | 36 killed, 3 proved equivalent, 1 waived, 9 not run yet | all killed, at most two waived in the table | `make mutants` (each unit's rows, see `doc/verification.rst`) |
 | planted faults of loop, search and disc (13 rows), from the run before the record-path rows were added | 12 killed, 1 waived | all killed, at most two waived in the table | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 

@@ -171,7 +171,7 @@ row of the table below.
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +200.8 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc` |
 | RTL line and branch coverage, and cover points hit | not yet measured on this release's RTL (98.5% of 2,808 points before the measurement tick and this release's changes) | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job (its wait bound is checked in simulation only) | 6 of 6 proved, unbounded | all proved | `make formal` |
-| planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
+| planted faults, 76 rows (ingest 10, corr 10, sched 11, port 18, disc 9, loop 9, search 9) | see the CI run below | all killed or proved equivalent, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 
 The latency targets run from the front-end edge that delivers an epoch's
@@ -240,8 +240,11 @@ No other unit has been laid out.
   in part. The tests print the overlap and do not require a minimum. The
   halt test runs the failing client at a 2,000-cycle response, because at
   500 cycles the engine's pace never fills all 40 credits.
-- The record path's new logic (credits, eight-cycle bursts, classes, the idle
-  bit) has no planted fault in the mutant table yet.
+- `make mutants` builds the row's bench from scratch for every row, so it
+  does not fit CI's half hour. While the machine's load average was 60 to 95
+  on 8 cores, one scratch build and run took about 21 minutes for a corr or
+  sched row and 51 minutes for a port row. See `doc/verification.rst` for the
+  measured times.
 - `sys_search_fair200` and `sys_search_fair200_w3` (`make test-long`) fail.
   The two clients take turns, so every job recaptures its snapshot, and 200
   jobs of the victim need about 3.3 s of simulated time. The listed runs stop

@@ -240,11 +240,6 @@ No other unit has been laid out.
   in part. The tests print the overlap and do not require a minimum. The
   halt test runs the failing client at a 2,000-cycle response, because at
   500 cycles the engine's pace never fills all 40 credits.
-- `make mutants` builds the row's bench from scratch for every row, so it
-  does not fit CI's half hour. While the machine's load average was 60 to 95
-  on 8 cores, one scratch build and run took about 21 minutes for a corr or
-  sched row and 51 minutes for a port row. See `doc/verification.rst` for the
-  measured times.
 - `sys_search_fair200` and `sys_search_fair200_w3` (`make test-long`) fail.
   The two clients take turns, so every job recaptures its snapshot, and 200
   jobs of the victim need about 3.3 s of simulated time. The listed runs stop

@@ -139,7 +139,8 @@ Each client has a signed deficit, zero after reset. The rules are:
   register), its refund is added to its client's deficit.
 * In the next cycle, each client with nothing queued pays off one quantum of
   debt and loses any credit, so its deficit becomes ``min(0, deficit +
-  quantum)``.
+  quantum)``. If a client pays off debt there while no backlogged client
+  qualifies, every backlogged client gains its quantum in the same cycle.
 * The next pick is made in the cycle after that.
 
 No pick is made in the cycle of a job end or in the cycle after it, so every
@@ -155,6 +156,30 @@ A flooder that resubmits after each dispatch is never idle at a job end, so
 it never sheds its debt. A client that queues a job while it has nothing else
 queued or running has paid its debt at the last job end, so its job starts as
 soon as the job in service ends, that is within one maximal job.
+
+The quantum round at a pay-off keeps the pay-off from favouring the idle
+client. Say client 0 is backlogged and in debt, and client 1 ends a job with
+nothing else queued and has its next job counted just in time for the next
+pick. The pay-off clears client 1's debt, so without the round client 1 would
+be served again while client 0 stayed in debt, and client 1 could repeat this
+at every job end and hold client 0 off for good. With the round, client 0
+gains its quantum in the pay-off cycle and is offered the turn first, so it
+is served next.
+
+A backlogged client waits for a bounded amount of the other client's work.
+While client ``c`` waits, the other client ``o`` is served only while its
+deficit is not negative. Any quantum round lifts ``c`` out of debt, because
+a debt is at most one maximal job and a quantum covers one, and from then on
+``o`` is served at most once more before ``c``. Until that round, ``o``'s
+deficit, which is at most its quantum when ``c`` starts to wait, falls by each
+charge and rises only by the refunds, since a pay-off of ``o``'s debt comes
+with the round. So ``c``'s job starts before ``o`` has been charged, less its
+refunds, ``(w_o + 1) x 133,543,205`` cycles from the time ``c`` started to
+wait, ``w_o`` being ``o``'s weight. In time this adds to the job in service
+when the wait began, and each of ``o``'s jobs adds its unpriced hand-over and
+record. At weights 3:1 the weight-1 client therefore waits for at most four
+maximal jobs of the other client's work after the job in service, and the
+weight-3 client for at most two.
 
 The weights hold over whole rounds, a round being the span between two
 times that the backlogged clients gain their quantum. Within a round, while
@@ -173,8 +198,10 @@ falls by 50,000,000 per job instead of 60,000,000, so in the long run it runs
 six jobs for every five of client 0's and both use the same number of cycles.
 
 The deficits are 36 bits wide and never leave ``[-133,543,205, 255 *
-133,543,205]``. Every update is one add of 36 bits in its own cycle: the
-charge, the refund, the pay-off and the quantum never meet. The adds are
+133,543,205]``. A deficit gets at most one add of 36 bits per cycle. The
+charge, the refund and the pay-off come in cycles of their own, and the
+quantum round of a pay-off cycle goes only to the clients that are not paying
+off, each on its own adder. The adds are
 carry-select adders of three 12-bit blocks, so an add and the credit test
 after it fit in the cycle, and a pick always reads deficits that no update
 of the same cycle is still changing.

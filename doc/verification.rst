@@ -927,6 +927,8 @@ with plain adds and a multiply, and the proof shows that:
 * Every pick follows the rules. The client not served last is offered the
   turn first, and only a backlogged client whose deficit is not negative is
   served.
+* When an idle client pays off debt while no backlogged client qualifies,
+  the backlogged clients gain their quantum in the same cycle.
 * Every deficit equals the model's in every cycle, so the carry-save quanta
   and the carry-select adds are exact, and the quanta are the weights times
   133,543,205.
@@ -951,16 +953,17 @@ charges less its refunds since the wait began are below its quantum
 ``w_o x 133,543,205``, so ``c`` is served before ``o`` has been charged
 ``(w_o + 1) x 133,543,205`` cycles. That is weaker than the requirement of
 one maximal job: at weights 3:1 a weight-1 client can wait for four maximal
-jobs of the other client's work (see the known issues). The count also
-starts again whenever ``o`` sits out a job end idle while in debt, because
-the pay-off clears that debt, so a client that does so at every job end and
-has its next job queued for the very next pick holds ``c`` off without
-bound. We wrote the bound, with that restart, as a property of the same
-harness with its own induction invariants. Its induction step did not
-finish within 15 minutes at induction lengths 2 and 4 with yices, bitwuzla
-or boolector, so it is not part of ``make formal``. The bound runs in every
-simulation instead, as ``PassedBelowQuantum`` and ``WaitWithinBound`` in
-``sx_search_wdrr``.
+jobs of the other client's work (see the known issues). Before the quantum
+round at a pay-off was added, the count started again whenever ``o`` sat
+out a job end idle while in debt, because the pay-off cleared that debt
+while ``c`` stayed in debt, so a client that did so at every job end and had
+its next job queued for the very next pick held ``c`` off without bound. We
+wrote the bound, with that restart, as a property of the same harness with
+its own induction invariants. Its induction step did not finish within 15
+minutes at induction lengths 2 and 4 with yices, bitwuzla or boolector, so
+it is not part of ``make formal``. The bound, now without the restart, runs
+in every simulation instead, as ``PassedBelowQuantum`` and
+``WaitWithinBound`` in ``sx_search_wdrr``.
 
 We checked that every proof can fail by planting a fault in a copy of the
 RTL and running the proof on it. Each fault below ended in a failed or
@@ -986,6 +989,7 @@ ring       full test against a ring twice the size                       counter
 ring       restart request kept through the restart (the old RTL)        counterexample
 wdrr       idle pay-off keeps a wrapped sum (the old RTL)                induction fails
 wdrr       turn offered first to the client served last                  induction fails
+wdrr       no quantum round at a pay-off (the old rule)                  induction fails
 =========  ============================================================  =================
 
 The budget faults need an enable of about twenty cycles before they show, so
@@ -994,7 +998,7 @@ steps found the over-quota enable of the first fault as a real trace at step
 22. The ring faults were run as bounded runs of 16 and 24 steps with the
 same harness, which found traces at steps 11, 8 and 17. The ``wdrr``
 induction is two steps long, which the first cycles after reset already
-fill, so both of its faults show up in the induction step.
+fill, so all three of its faults show up in the induction step.
 
 Gate-level simulation
 ---------------------

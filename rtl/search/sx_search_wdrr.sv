@@ -162,6 +162,22 @@ module sx_search_wdrr
   deficit_t [NumClients-1:0] gain;
   deficit_t spend_addend;
   deficit_t spend_deficit;
+  logic [NumClients-1:0] in_debt;
+  logic catch_up;
+
+  // Quantum round in the pay-off cycle
+  // When an idle client pays off debt while no backlogged client qualifies,
+  // the backlogged clients gain their quantum in the same cycle, each on its
+  // own adder. Otherwise a client whose next job is queued just in time for
+  // the pick would be served on the cleared debt at every job end and hold
+  // the other off without bound.
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      in_debt[c] = deficit_q[c][DeficitW-1];
+    end
+  end
+
+  assign catch_up = (~backlog_i & in_debt) != '0 && backlog_i != '0 && eligible == '0;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
@@ -209,6 +225,8 @@ module sx_search_wdrr
       for (int c = 0; c < NumClients; c++) begin
         if (!backlog_i[c]) begin
           deficit_d[c] = deficit_q[c][DeficitW-1] && paid[c][DeficitW-1] ? paid[c] : '0;
+        end else if (catch_up) begin
+          deficit_d[c] = paid[c];
         end
       end
     end else if (grant) begin
@@ -298,6 +316,7 @@ module sx_search_wdrr
              && deficit_q[1] >= -$signed(DeficitW'(MaxJobCost)))
   `SX_ASSERT(CreditBounded, deficit_q[0] <= $signed(DeficitW'(quantum_q[0]))
              && deficit_q[1] <= $signed(DeficitW'(quantum_q[1])))
+  `SX_ASSERT(CatchUpClearsDebt, payoff_q && catch_up |=> ($past(backlog_i) & in_debt) == '0)
   `SX_ASSERT_KNOWN(GrantKnown, grant_o)
   `SX_ASSERT_KNOWN(DeficitKnown, deficit_q)
 
@@ -306,23 +325,13 @@ module sx_search_wdrr
   // While a backlogged client waits, we add up the other client's charges
   // less its refunds. The other is granted only while that sum is below its
   // quantum, so the waiting client is served before the other has been
-  // charged its quantum and one maximal job. The sum starts again when the
-  // other client pays off debt at a job end that it sits out idle, because
-  // the pay-off clears that debt.
+  // charged its quantum and one maximal job.
   localparam int unsigned ChargeW = DeficitW + 2;
 
   typedef logic signed [ChargeW-1:0] charge_t;
 
   logic [NumClients-1:0] waiting_q;
   charge_t charge_q[NumClients];
-  logic [NumClients-1:0] charge_restart;
-
-  always_comb begin
-    for (int c = 0; c < NumClients; c++) begin
-      charge_restart[c] = payoff_q && !spend_q && !boundary_i && !backlog_i[1-c] &&
-          deficit_q[1-c][DeficitW-1];
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,7 +342,7 @@ module sx_search_wdrr
     end else begin
       for (int c = 0; c < NumClients; c++) begin
         waiting_q[c] <= backlog_i[c] && !(grant && grant_client == c[0]);
-        if (!waiting_q[c] || charge_restart[c]) begin
+        if (!waiting_q[c]) begin
           charge_q[c] <= '0;
         end else begin
           charge_q[c] <= charge_q[c] +

@@ -175,6 +175,7 @@ module sx_search_wdrr_formal
   logic model_client;
   logic [NumClients-1:0] gain;
   logic [NumClients-1:0] pay;
+  logic [NumClients-1:0] indebted;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
@@ -186,9 +187,18 @@ module sx_search_wdrr_formal
     model_grant = pick_i && !settle && eligible != '0;
     model_client = eligible[first] ? first : !first;
 
-    // Pay-off of the idle clients, or the quantum when nobody qualifies
+    // Pay-off of the idle clients, or the quantum when nobody qualifies. An
+    // idle client's debt paid off while no backlogged client qualifies also
+    // gives the backlogged clients their quantum.
     pay = payoff_q && !spend_q && !boundary_i ? ~backlog_i : '0;
+    indebted = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      indebted[c] = model_q[c] < 0;
+    end
     gain = pick_i && !settle && eligible == '0 ? backlog_i : '0;
+    if ((pay & indebted) != '0 && eligible == '0) begin
+      gain = backlog_i;
+    end
 
     model_d = model_q;
     for (int c = 0; c < NumClients; c++) begin

@@ -433,8 +433,9 @@ charges and refunds, and the scheduler's lane 2, and checks:
   and disable modelled after the state read, stale control writes undone;
 * cancels of queued jobs, of the running job and during the FFT (the stage
   stops within 64 cycles), and a cut snapshot that clears the tag;
-* in the flood and share runs, every pick and both deficits after every
-  charge and every job end against the model.
+* in the flood, share and pay-off runs, every pick and both deficits after
+  every charge and every job end against the model, which counts a job for
+  the round robin six clock edges after the edge that accepted its submit.
 
 The stand-in runs the stages of the real datapath with their cycle counts
 from :doc:`search_core`: the capture at one tap sample per 56 cycles, each
@@ -455,6 +456,18 @@ client 0's time is delay-line fill. A last run has client 0 flood with large
 jobs while client 1 now and then submits a maximal job from idle, so a debt
 that was not paid off shows as a late start.
 
+The pay-off run plays the case of the quantum round at a pay-off over 40 jobs
+of client 1 at weights 1:1. Client 0 keeps four large jobs queued, and client
+1 runs one small job at a time. The bench holds the record sink, so a job
+can end only when the bench takes the record before it, and it times that so
+client 1's job ends five cycles after the cycle in which client 1's next
+submit is accepted.
+That job is counted in the cycle of the next pick, and client 1 is idle at
+the pay-off. The run checks every pick against the model, that client 0 runs
+a job after every job of client 1, and that client 0 starts before client 1
+has been charged, less refunds, its quantum and one maximal job since client
+0's last job end, and within that many cycles plus 4,000.
+
 The share tests put client 1's small jobs against client 0's flood. Client 1
 keeps three jobs queued: one bin of up to 64 phases with one sum at a step of
 1 to 4, and every fourth a job of 5 bins, 256 phases and 2 sums at a step of
@@ -472,28 +485,34 @@ test list:
 ==================================================  ===================  ===================
 measure                                             result               target
 ==================================================  ===================  ===================
-client 1 share, ``search_unit`` flood runs          0.502, 0.258, 0.498  0.5, 0.25, 0.5 +- 5%
-client 1 share, ``search_share_w1``                 0.497, 0.499         0.5 +- 5%
-client 1 share, ``search_share_w3``                 0.249, 0.250         0.25 +- 5%
-client 1 share, ``search_share_w3_wait``            0.250, 0.251         0.25 +- 5%
-idle client's start delay, ``search_unit``          81,164,933 cycles    133,547,205 cycles
-client 1 start delay, ``search_share_w1``           49,990,631 cycles    133,543,205 cycles
-client 1 start delay, ``search_share_w3``           117,450,774 cycles   133,543,205 cycles
-client 1 start delay, ``search_share_w3_wait``      227,516,766 cycles   133,543,205 cycles
-fine-frequency error, ``search_unit``               0.014 Hz             0.1 Hz
-longest fine stage, ``search_unit``                 1,157 cycles         1,200 cycles
+client 1 share, ``search_unit`` flood runs          0.502, 0.252, 0.496  0.5, 0.25, 0.5 +- 5%
+client 1 share, ``search_share_w1``                 0.501, 0.500         0.5 +- 5%
+client 1 share, ``search_share_w3``                 0.250, 0.252         0.25 +- 5%
+client 1 share, ``search_share_w3_wait``            0.250, 0.250         0.25 +- 5%
+idle client's start delay, ``search_unit``          87,749,035 cycles    133,547,205 cycles
+client 0 start delay, ``search_unit`` pay-off run   5,132,879 cycles     267,090,410 cycles
+client 1 start delay, ``search_share_w1``           48,447,853 cycles    133,543,205 cycles
+client 1 start delay, ``search_share_w3``           116,315,492 cycles   133,543,205 cycles
+client 1 start delay, ``search_share_w3_wait``      220,948,861 cycles   133,543,205 cycles
+fine-frequency error, ``search_unit``               0.028 Hz             0.1 Hz
+longest fine stage, ``search_unit``                 1,166 cycles         1,200 cycles
 ==================================================  ===================  ===================
 
 The flood runs are at 1:1, 3:1, and 1:1 with steps of 255 and 1, and the
 share tests give the detecting run first. The idle client's bound is one
 maximal job plus 4,000 cycles for the fine stage, hand-over and record of the
-job in service. A trial build without the refund gave client 1 0.464 in
+job in service. The pay-off run's delay runs from client 0's job end, and its
+bound is client 1's quantum and one maximal job, plus the same 4,000 cycles.
+In that run 16 of client 1's 41 job ends brought a quantum round at the
+pay-off, and client 0 ran 44 jobs. On the RTL without that round, client 0
+ran 5 jobs beside client 1's 41 and the run failed its pick and deficit
+checks. A trial build without the refund gave client 1 0.464 in
 the non-detecting run at 1:1 and failed the deficit checks from the first job
 end.
 
 At 3:1 with medium jobs, client 1 spends its quantum in the first part of
 each round, alternating with client 0, and then waits while client 0 spends
-the rest of its three quanta alone. Its jobs then start up to 228 M cycles after
+the rest of its three quanta alone. Its jobs then start up to 221 M cycles after
 being queued, more than one maximal job. The rules bound to one maximal job
 only the start of a job queued by a client with nothing else queued or
 running, so ``search_share_w3_wait`` is a known issue.

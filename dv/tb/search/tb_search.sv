@@ -25,6 +25,7 @@ module tb_search;
     srch_job_t   job;
     longint      submitted;
     longint      queued_at;
+    longint      counted;
     logic        cancel_sent;
   } model_entry_t;
 
@@ -108,6 +109,15 @@ module tb_search;
   int victim;
   longint victim_wait_max;
   int deficit_checks;
+  int catch_ups;
+  logic rec_hold;
+  longint rec_release_at;
+  int core_dones;
+  logic watch_wait;
+  longint wait_charge;
+  longint wait_charge_max;
+  longint wait_since;
+  longint wait_max;
 
   // Round marks: the cycles and jobs of each client when both gained a quantum
   typedef struct {
@@ -275,6 +285,7 @@ module tb_search;
   // Record sink backpressure
   always_ff @(posedge clk) begin
     rec_ready <= int'($urandom_range(0, 99)) < rec_ready_percent;
+    if (rec_hold) rec_ready <= cycle + 1 == rec_release_at;
   end
 
   // Reference deficit round robin
@@ -282,9 +293,11 @@ module tb_search;
     return longint'(weight[c] == 0 ? 1 : weight[c]) * longint'(model_max_cost());
   endfunction
 
+  // A job counts for the round robin six clock edges after the edge that
+  // accepted its submit, and send returns one edge after that one
   function automatic logic backlogged(int c);
     for (int s = 0; s < SearchSlots; s++) begin
-      if (slots[c][s].state == ModelQueued) return 1'b1;
+      if (slots[c][s].state == ModelQueued && slots[c][s].counted <= cycle) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -326,12 +339,33 @@ module tb_search;
   endfunction
 
   // Job end: the refund of the job that ended, then the idle clients' pay-off
+  // and, when an idle client paid off debt and no backlogged client
+  // qualifies, the quantum of every backlogged client
   function automatic void boundary(int owner, srch_job_t job, stages_t started);
+    logic paid_debt = 1'b0;
+    logic waiting = 1'b0;
+    logic qualified = 1'b0;
     deficit[owner] += model_refund(job, started);
+    if (watch_wait && owner == 1) wait_charge -= model_refund(job, started);
+    if (watch_wait && owner == 0) wait_since = model_virtual;
+    for (int c = 0; c < NumClients; c++) begin
+      if (backlogged(c)) begin
+        waiting = 1'b1;
+        if (deficit[c] >= 0) qualified = 1'b1;
+      end else if (deficit[c] < 0) begin
+        paid_debt = 1'b1;
+      end
+    end
     for (int c = 0; c < NumClients; c++) begin
       if (!backlogged(c)) begin
         deficit[c] = deficit[c] + quantum(c) < 0 ? deficit[c] + quantum(c) : 0;
+      end else if (paid_debt && !qualified) begin
+        deficit[c] += quantum(c);
       end
+    end
+    if (paid_debt && waiting && !qualified) begin
+      rounds.push_back('{cycles: engine_cycles, jobs: ended_jobs});
+      catch_ups++;
     end
   endfunction
 
@@ -386,6 +420,16 @@ module tb_search;
           last_client = c;
           check_deficits("after the charge");
         end
+        if (watch_wait && c == 1) wait_charge += cost;
+        if (watch_wait && c == 0) begin
+          check(wait_charge < quantum(1) + model_max_cost(), $sformatf(
+                "client 0 started after client 1 was charged %0d cycles", wait_charge));
+          check(model_virtual - wait_since <= quantum(1) + model_max_cost() + 4000, $sformatf(
+                "client 0 started %0d cycles after its last job end", model_virtual - wait_since));
+          if (wait_charge > wait_charge_max) wait_charge_max = wait_charge;
+          if (model_virtual - wait_since > wait_max) wait_max = model_virtual - wait_since;
+          wait_charge = 0;
+        end
         served_cost[c] += cost;
         served_jobs[c]++;
         running_cost = cost;
@@ -412,6 +456,7 @@ module tb_search;
 
   always @(posedge clk) begin
     if (dut.u_core.done_valid_o) core_done_count = count;
+    if (dut.u_core.done_valid_o) core_dones++;
   end
 
   // Length of the fine-frequency stage, which the price counts as 1,200
@@ -459,6 +504,7 @@ module tb_search;
           job: job,
           submitted: cycle,
           queued_at: model_virtual,
+          counted: cycle + 6,
           cancel_sent: 1'b0
       };
       slot = int'(a.slot);
@@ -1072,6 +1118,58 @@ module tb_search;
     $display("victim latency: worst %0d cycles, bound %0d", latency_max, latency_bound);
   endtask
 
+  // Client 0 floods in debt while client 1 sits out each of its job ends idle
+  // and has its next job counted in the cycle of the next pick. The bench
+  // holds the record sink, so a job ends in the cycle after the held record
+  // is taken, and times that so the job end falls five cycles after the
+  // cycle in which client 1's submit was accepted.
+  task automatic resubmit_at_pick(int jobs);
+    int slot;
+    int done_seen;
+    int records_before;
+    weight[0] = 8'd1;
+    weight[1] = 8'd1;
+    reset_dut();
+    strict_wdrr = 1'b1;
+    rec_hold = 1'b1;
+    rec_release_at = 0;
+    watch_wait = 1'b1;
+    wait_charge = 0;
+    wait_charge_max = 0;
+    wait_max = 0;
+    wait_since = model_virtual;
+    catch_ups = 0;
+    done_seen = core_dones;
+    for (int k = 0; k < 4; k++) submit(0, make_job(0, 0, 0, 1, 0, 1), slot);
+    submit(1, make_job(1, 0, 0, 0, 0, 0), slot);
+    while (served_jobs[1] < jobs) begin
+      while (queued_count(0) < 4) submit(0, make_job(0, 0, 0, 1, 0, 1), slot);
+      while (core_dones == done_seen) @(posedge clk);
+      done_seen = core_dones;
+      records_before = records_seen;
+      repeat (20) @(posedge clk);
+
+      // Only a job whose record waits behind the held one is let out
+      if (records_seen == records_before) begin
+        if (running_client == 1 && queued_count(1) == 0) begin
+          submit(1, make_job(1, 0, 0, 0, 0, 0), slot);
+        end
+        rec_release_at = cycle + 3;
+        while (cycle <= rec_release_at + 4) @(posedge clk);
+      end
+    end
+    rec_hold = 1'b0;
+    wait_idle(400_000);
+    strict_wdrr = 1'b0;
+    watch_wait  = 1'b0;
+    check(served_jobs[0] >= jobs - 1, $sformatf(
+          "client 0 ran %0d jobs beside %0d of client 1", served_jobs[0], served_jobs[1]));
+    check(catch_ups > 0, "no quantum round at a pay-off");
+    $display(
+        "resubmit at the pick: %0d and %0d jobs, %0d rounds at a pay-off, worst charge %0d and wait %0d cycles before client 0",
+        served_jobs[0], served_jobs[1], catch_ups, wait_charge_max, wait_max);
+  endtask
+
   initial begin
     string runs;
     errors = 0;
@@ -1088,6 +1186,11 @@ module tb_search;
     enable_refuse_percent = 30;
     strict_wdrr = 1'b0;
     latency_watch = 1'b0;
+    rec_hold = 1'b0;
+    rec_release_at = 0;
+    core_dones = 0;
+    watch_wait = 1'b0;
+    catch_ups = 0;
     victim = -1;
     deficit_checks = 0;
     next_id = 16'd1;
@@ -1128,6 +1231,7 @@ module tb_search;
       flood(200, 3, 1);
       flood(200, 1, 1, 255, 1);
       victim_latency(12);
+      resubmit_at_pick(40);
     end
 
     $display("fine frequency: worst error %f Hz over %0d jobs, longest stage %0d cycles",

@@ -156,10 +156,11 @@ row of the table below.
 | records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,608 cycles) | 0 | `make test` (port_unit) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
-| victim's share of search time over 200 jobs of large flooding jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.502, 0.258 and 0.498 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
-| share of small victim jobs (detecting, then not detecting) against a flooder that cycles its enables, over whole rounds with at least 200 victim jobs, weights 1:1 and 3:1 | 0.497 and 0.499, 0.249 and 0.250 | 0.500 and 0.250 within 5% | `make test` (search_share_w1, search_share_w3) |
-| worst start delay of those victim jobs, weights 1:1 and 3:1 | 49,990,631 and 117,450,774 cycles | one maximal job (133,543,205 cycles) | `make test` (search_share_w1, search_share_w3) |
-| start delay of a job queued by an idle client | 81,164,933 cycles | one maximal job plus 4,000 cycles (133,547,205) | `make test` (search_unit) |
+| victim's share of search time over 200 jobs of large flooding jobs, weights 1:1, 3:1, and 1:1 at steps 255 and 1 | 0.502, 0.252 and 0.496 | 0.500, 0.250 and 0.500 within 5% | `make test` (search_unit) |
+| share of small victim jobs (detecting, then not detecting) against a flooder that cycles its enables, over whole rounds with at least 200 victim jobs, weights 1:1 and 3:1 | 0.501 and 0.500, 0.250 and 0.252 | 0.500 and 0.250 within 5% | `make test` (search_share_w1, search_share_w3) |
+| worst start delay of those victim jobs, weights 1:1 and 3:1 | 48,447,853 and 116,315,492 cycles | one maximal job (133,543,205 cycles) | `make test` (search_share_w1, search_share_w3) |
+| start delay of a job queued by an idle client | 87,749,035 cycles | one maximal job plus 4,000 cycles (133,547,205) | `make test` (search_unit) |
+| start delay of a backlogged client in debt after each job end of a client that is idle there and has its next job counted for the next pick, weights 1:1 | 5,132,879 cycles | the other's quantum and one maximal job plus 4,000 cycles (267,090,410) | `make test` (search_unit) |
 | discriminator and loop update per interval in a 95-interval burst | 73 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
 | C/N0 against the model with the power sum past 46 bits (normalization shift of 4 to 12 bits) | within 0.1 dB | bit-exact inputs, 0.1 dB | `make test` (loop_unit) |
 | code-phase error of four closed-loop channels at 45 dB-Hz with the 15 MHz band limit, 12 ms after pull-in, RMS and worst, BOC(1,1) and BPSK(1) | 0.00004 and 0.00009 chip, 0.00747 and 0.01240 chip | a figure, not a target | `make test` (sys_code_error_boc, sys_code_error_bpsk) |
@@ -217,18 +218,13 @@ the known issues). No other unit has been laid out.
 
 - At weights 3:1 a weight-1 client that keeps jobs queued waits, once its
   quantum is spent, for the rest of the other client's three quanta, up to
-  228 M cycles against medium jobs, more than one maximal job
+  221 M cycles against medium jobs, more than one maximal job
   (`search_share_w3_wait`, listed as failing). The round robin bounds to one
   maximal job only the start of a job queued by a client with nothing else
   queued or running.
-- The search round robin serves a waiting client before the other client
-  has been charged its quantum and one maximal job, but that count starts
-  again whenever the other client sits out a job end idle while in debt,
-  because the pay-off clears the debt. A client that does so at every job
-  end and has its next job queued for the very next pick can hold the other
-  client off without bound. This follows from the rules. No test or trace
-  shows it yet, and the bound itself is checked in simulation only
-  (`WaitWithinBound`), because its proof did not finish.
+- The search round robin's wait bound for a backlogged client (the other
+  client's quantum and one maximal job of its charges) is checked in
+  simulation only (`WaitWithinBound`), because its proof did not finish.
 - Measured to the OKAY response instead of the last write beat, the last
   full-rate dumps of a worst-aligned 95-visit round land up to 7,354 cycles
   after their last sample at a 500-cycle response

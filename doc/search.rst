@@ -139,7 +139,8 @@ Each client has a signed deficit, zero after reset. The rules are:
   register), its refund is added to its client's deficit.
 * In the next cycle, each client with nothing queued pays off one quantum of
   debt and loses any credit, so its deficit becomes ``min(0, deficit +
-  quantum)``.
+  quantum)``. If a client pays off debt there while no backlogged client
+  qualifies, every backlogged client gains its quantum in the same cycle.
 * The next pick is made in the cycle after that.
 
 No pick is made in the cycle of a job end or in the cycle after it, so every
@@ -155,6 +156,30 @@ A flooder that resubmits after each dispatch is never idle at a job end, so
 it never sheds its debt. A client that queues a job while it has nothing else
 queued or running has paid its debt at the last job end, so its job starts as
 soon as the job in service ends, that is within one maximal job.
+
+The quantum round at a pay-off keeps the pay-off from favouring the idle
+client. Say client 0 is backlogged and in debt, and client 1 ends a job with
+nothing else queued and has its next job counted just in time for the next
+pick. The pay-off clears client 1's debt, so without the round client 1 would
+be served again while client 0 stayed in debt, and client 1 could repeat this
+at every job end and hold client 0 off for good. With the round, client 0
+gains its quantum in the pay-off cycle and is offered the turn first, so it
+is served next.
+
+A backlogged client waits for a bounded amount of the other client's work.
+While client ``c`` waits, the other client ``o`` is served only while its
+deficit is not negative. Any quantum round lifts ``c`` out of debt, because
+a debt is at most one maximal job and a quantum covers one, and from then on
+``o`` is served at most once more before ``c``. Until that round, ``o``'s
+deficit, which is at most its quantum when ``c`` starts to wait, falls by each
+charge and rises only by the refunds, since a pay-off of ``o``'s debt comes
+with the round. So ``c``'s job starts before ``o`` has been charged, less its
+refunds, ``(w_o + 1) x 133,543,205`` cycles from the time ``c`` started to
+wait, ``w_o`` being ``o``'s weight. In time this adds to the job in service
+when the wait began, and each of ``o``'s jobs adds its unpriced hand-over and
+record. At weights 3:1 the weight-1 client therefore waits for at most four
+maximal jobs of the other client's work after the job in service, and the
+weight-3 client for at most two.
 
 The weights hold over whole rounds, a round being the span between two
 times that the backlogged clients gain their quantum. Within a round, while
@@ -173,8 +198,10 @@ falls by 50,000,000 per job instead of 60,000,000, so in the long run it runs
 six jobs for every five of client 0's and both use the same number of cycles.
 
 The deficits are 36 bits wide and never leave ``[-133,543,205, 255 *
-133,543,205]``. Every update is one add of 36 bits in its own cycle: the
-charge, the refund, the pay-off and the quantum never meet. The adds are
+133,543,205]``. A deficit gets at most one add of 36 bits per cycle. The
+charge, the refund and the pay-off come in cycles of their own, and the
+quantum round of a pay-off cycle goes only to the clients that are not paying
+off, each on its own adder. The adds are
 carry-select adders of three 12-bit blocks, so an add and the credit test
 after it fit in the cycle, and a pick always reads deficits that no update
 of the same cycle is still changing.
@@ -406,8 +433,9 @@ charges and refunds, and the scheduler's lane 2, and checks:
   and disable modelled after the state read, stale control writes undone;
 * cancels of queued jobs, of the running job and during the FFT (the stage
   stops within 64 cycles), and a cut snapshot that clears the tag;
-* in the flood and share runs, every pick and both deficits after every
-  charge and every job end against the model.
+* in the flood, share and pay-off runs, every pick and both deficits after
+  every charge and every job end against the model, which counts a job for
+  the round robin six clock edges after the edge that accepted its submit.
 
 The stand-in runs the stages of the real datapath with their cycle counts
 from :doc:`search_core`: the capture at one tap sample per 56 cycles, each
@@ -428,6 +456,18 @@ client 0's time is delay-line fill. A last run has client 0 flood with large
 jobs while client 1 now and then submits a maximal job from idle, so a debt
 that was not paid off shows as a late start.
 
+The pay-off run plays the case of the quantum round at a pay-off over 40 jobs
+of client 1 at weights 1:1. Client 0 keeps four large jobs queued, and client
+1 runs one small job at a time. The bench holds the record sink, so a job
+can end only when the bench takes the record before it, and it times that so
+client 1's job ends five cycles after the cycle in which client 1's next
+submit is accepted.
+That job is counted in the cycle of the next pick, and client 1 is idle at
+the pay-off. The run checks every pick against the model, that client 0 runs
+a job after every job of client 1, and that client 0 starts before client 1
+has been charged, less refunds, its quantum and one maximal job since client
+0's last job end, and within that many cycles plus 4,000.
+
 The share tests put client 1's small jobs against client 0's flood. Client 1
 keeps three jobs queued: one bin of up to 64 phases with one sum at a step of
 1 to 4, and every fourth a job of 5 bins, 256 phases and 2 sums at a step of
@@ -445,28 +485,34 @@ test list:
 ==================================================  ===================  ===================
 measure                                             result               target
 ==================================================  ===================  ===================
-client 1 share, ``search_unit`` flood runs          0.502, 0.258, 0.498  0.5, 0.25, 0.5 +- 5%
-client 1 share, ``search_share_w1``                 0.497, 0.499         0.5 +- 5%
-client 1 share, ``search_share_w3``                 0.249, 0.250         0.25 +- 5%
-client 1 share, ``search_share_w3_wait``            0.250, 0.251         0.25 +- 5%
-idle client's start delay, ``search_unit``          81,164,933 cycles    133,547,205 cycles
-client 1 start delay, ``search_share_w1``           49,990,631 cycles    133,543,205 cycles
-client 1 start delay, ``search_share_w3``           117,450,774 cycles   133,543,205 cycles
-client 1 start delay, ``search_share_w3_wait``      227,516,766 cycles   133,543,205 cycles
-fine-frequency error, ``search_unit``               0.014 Hz             0.1 Hz
-longest fine stage, ``search_unit``                 1,157 cycles         1,200 cycles
+client 1 share, ``search_unit`` flood runs          0.502, 0.252, 0.496  0.5, 0.25, 0.5 +- 5%
+client 1 share, ``search_share_w1``                 0.501, 0.500         0.5 +- 5%
+client 1 share, ``search_share_w3``                 0.250, 0.252         0.25 +- 5%
+client 1 share, ``search_share_w3_wait``            0.250, 0.250         0.25 +- 5%
+idle client's start delay, ``search_unit``          87,749,035 cycles    133,547,205 cycles
+client 0 start delay, ``search_unit`` pay-off run   5,132,879 cycles     267,090,410 cycles
+client 1 start delay, ``search_share_w1``           48,447,853 cycles    133,543,205 cycles
+client 1 start delay, ``search_share_w3``           116,315,492 cycles   133,543,205 cycles
+client 1 start delay, ``search_share_w3_wait``      220,948,861 cycles   133,543,205 cycles
+fine-frequency error, ``search_unit``               0.028 Hz             0.1 Hz
+longest fine stage, ``search_unit``                 1,166 cycles         1,200 cycles
 ==================================================  ===================  ===================
 
 The flood runs are at 1:1, 3:1, and 1:1 with steps of 255 and 1, and the
 share tests give the detecting run first. The idle client's bound is one
 maximal job plus 4,000 cycles for the fine stage, hand-over and record of the
-job in service. A trial build without the refund gave client 1 0.464 in
+job in service. The pay-off run's delay runs from client 0's job end, and its
+bound is client 1's quantum and one maximal job, plus the same 4,000 cycles.
+In that run 16 of client 1's 41 job ends brought a quantum round at the
+pay-off, and client 0 ran 44 jobs. On the RTL without that round, client 0
+ran 5 jobs beside client 1's 41 and the run failed its pick and deficit
+checks. A trial build without the refund gave client 1 0.464 in
 the non-detecting run at 1:1 and failed the deficit checks from the first job
 end.
 
 At 3:1 with medium jobs, client 1 spends its quantum in the first part of
 each round, alternating with client 0, and then waits while client 0 spends
-the rest of its three quanta alone. Its jobs then start up to 228 M cycles after
+the rest of its three quanta alone. Its jobs then start up to 221 M cycles after
 being queued, more than one maximal job. The rules bound to one maximal job
 only the start of a job queued by a client with nothing else queued or
 running, so ``search_share_w3_wait`` is a known issue.

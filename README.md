@@ -267,20 +267,14 @@ No other unit has been laid out.
 - The hand-over tests, `sys_search_detect` and the code-error runs take 4 to
   8 minutes of one core each, because every search job at the top level
   captures an 8 ms snapshot.
-- `sx_disc` missed the 175 ps margin before placement at +144.6 ps in the
-  `make synth-units` run of this release (cf13e5e), on the update queue's
-  read pointer to a channel's pending flag (the stale-interval test). The
-  queue's head is now registered with a one-hot channel before that test.
-  `make synth SYNTH_UNIT=sx_disc` on c34e9f3 gives +345.4 ps, and the
-  pending flags are no longer among its 1,000 worst endpoints. The CORDIC
-  direction and the ε product, at +192.4 and +212.1 ps in the earlier run,
-  came to +376.7 and +345.4 ps in this one without a change to their RTL, so
-  these paths move by up to 184 ps between runs. The discriminator update
-  keeps its 73 cycles per interval (`make test`, disc_unit). `sx_search`
-  meets the margin by only 26 ps (+200.8 ps, a 7 x 16 bin offset multiply of
-  the pass set-up), within the scatter between runs.
-  `sx_corr` keeps 32 kept copies of the carrier rate that the report does
-  not count, because synthesis names them after the wires they drive.
+- Unit timing before placement moves between runs by up to 184 ps on paths
+  whose RTL did not change. The CORDIC direction and the ε product of
+  `sx_disc` gave +192.4 and +212.1 ps in the `make synth-units` run of
+  cf13e5e and +376.7 and +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on
+  c34e9f3. `sx_search` meets the margin by only 26 ps (+200.8 ps, a 7 x 16
+  bin offset multiply of the pass set-up), within that scatter. `sx_corr`
+  keeps 32 kept copies of the carrier rate that the report does not count,
+  because synthesis names them after the wires they drive.
 - The whole block has not been synthesized on the final RTL. `make synth` ran
   on the RTL before the record-path and timing changes of this release
   (4c0f7fe): 510,161 cells, 71,405 flops, 692 replica flops and 92 macros,

@@ -111,15 +111,21 @@ report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $reports/sta_hold.rpt
 report_check_types -max_slew -max_capacitance -violators > $reports/sta_limits.rpt
 
-# Paths between units
-# The worst path into each unit from the flops and macros of the others
+# Paths inside and between units
+# The worst path between two flops or macros of each unit, and the worst path
+# into it from those of the others
 if {$design eq "sx_top"} {
+  set inside_rpt $reports/sta_inside_units.rpt
   set between_rpt $reports/sta_between_units.rpt
-  file delete $between_rpt
+  file delete $inside_rpt $between_rpt
   foreach unit [lsort $units] {
     if {$unit eq $design} {
       continue
     }
+    puts "$design: worst path inside $unit"
+    report_checks -path_delay max -from $unit_seq($unit) -to $unit_seq($unit) -format summary
+    report_checks -path_delay max -from $unit_seq($unit) -to $unit_seq($unit) \
+      -fields {slew cap fanout} -digits 1 >> $inside_rpt
     set others {}
     foreach other $units {
       if {$other ne $unit && $other ne $design} {

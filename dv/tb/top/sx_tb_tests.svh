@@ -130,6 +130,34 @@ class sx_tb_test_e2e extends sx_tb_test;
   endfunction
 endclass
 
+// A BPSK(1) channel of client 0 and a BOC(1,1) channel of client 1 with 93-chip
+// dumps, short enough for the gate-level build to land valid records in both rings
+class sx_tb_test_clients extends sx_tb_test;
+  real run_time = 0.5;
+  int least_valid = 3;
+  sx_tb_chan chans[$];
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  virtual task run();
+    build();
+    env.add_spec(spec(1'b0, 1'b0, 1023, 93, 2, 1250.0, 311.4));
+    env.add_spec(spec(1'b1, 1'b0, 1023, 93, 3, -2130.0, 707.8));
+    boot();
+    env.bring_up('{0, 1}, '{0, 0}, chans);
+    run_ms(run_time);
+    env.finish();
+  endtask
+
+  virtual function bit reached();
+    bit ok = 1'b1;
+    foreach (chans[k]) ok &= valid_dumps(chans[k], least_valid);
+    return ok;
+  endfunction
+endclass
+
 // Channels of both clients, full rate and decimated, sharing rounds
 class sx_tb_test_multi extends sx_tb_test;
   sx_tb_chan chans[$];
@@ -1152,6 +1180,10 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
   case (name)
     "bpsk_boc_e2e": begin
       sx_tb_test_e2e test = new(vifs, seed, name);
+      return test;
+    end
+    "two_client_dumps": begin
+      sx_tb_test_clients test = new(vifs, seed, name);
       return test;
     end
     "random_init": begin

@@ -132,6 +132,34 @@ gls:
 	  > build/gls/reset_x_build.log 2>&1 || { tail -20 build/gls/reset_x_build.log; exit 1; }
 	nice -n 15 python3 dv/gls/run_gls.py -j 2 --vvp build/gls/ingest_reset_x.vvp $(GLS_TESTS)
 
+# Gate-level simulation of the whole block from the netlist of `make synth`: a
+# test of both clients in the top-level bench and a reset from X in Icarus.
+# The flow's synthesis step is rerun only when the RTL is newer than its netlist.
+GLS_TOP_NETLIST := build/synth/results/asap7/sx_top/base/1_2_yosys.v
+GLS_TOP_TESTS := two_client_dumps
+
+.PHONY: gls-top
+
+gls-top:
+	@test -f $(GLS_CELL_DIR)/empty.v || \
+	  { echo "gls-top: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@for tool in $(VERILATOR) $(GLS_IVERILOG) vvp; do \
+	  command -v $$tool > /dev/null || { echo "gls-top: $$tool not found"; exit 1; }; \
+	done
+	DESIGN_NAME=sx_top TMPDIR=/tmp nice -n 15 $(MAKE) --no-print-directory \
+	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/build/synth synth
+	@test -f $(GLS_TOP_NETLIST) || { echo "gls-top: no netlist at $(GLS_TOP_NETLIST)"; exit 1; }
+	@mkdir -p build/gls_top
+	nice -n 15 $(VERILATOR) $(GLS_FLAGS) +define+SX_GLS --Mdir build/gls_top -o sim --top-module tb_top \
+	  -f dv/gls/top.f $(GLS_TOP_NETLIST) $(GLS_CELLS) $(WAIVERS) > build/gls_top/build.log 2>&1 || \
+	  { tail -20 build/gls_top/build.log; exit 1; }
+	$(GLS_IVERILOG) -g2012 -o build/gls_top/top_reset_x.vvp -s tb_top_reset_x \
+	  dv/gls/tb_top_reset_x.sv $(GLS_TOP_NETLIST) $(GLS_X_CELLS) dv/tb/ram_macro/asap7_macro_models.sv \
+	  > build/gls_top/reset_x_build.log 2>&1 || { tail -20 build/gls_top/reset_x_build.log; exit 1; }
+	nice -n 15 python3 dv/gls/run_gls.py -j 2 --target gls_top --timeout 7200 \
+	  --vvp build/gls_top/top_reset_x.vvp $(GLS_TOP_TESTS)
+
 # Planted faults of the units whose own tests pass, each on a copy of the tree
 MUTANT_UNITS ?= ingest corr sched port loop search disc
 mutants:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run tests of dv/tests.list on the gate-level build in build/gls."""
+"""Run tests of dv/tests.list on a gate-level build (build/gls unless told)."""
 
 import argparse
 import concurrent.futures
@@ -39,6 +39,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", "--jobs", type=int, default=2, help="tests run in parallel")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("--target", default="gls", help="build folder of the Verilator image")
     parser.add_argument("--vvp", action="append", default=[], help="Icarus image to run as well")
     parser.add_argument("names", nargs="+", help="tests to run")
     args = parser.parse_args()
@@ -48,9 +49,9 @@ def main():
     missing = [name for name in args.names if name not in listed]
     for name in missing:
         print(f"FAIL  {name} not in dv/tests.list")
-    tests = [[name, "gls"] + listed[name][2:] for name in args.names if name in listed]
+    tests = [[name, args.target] + listed[name][2:] for name in args.names if name in listed]
 
-    log_dir = DV.parent / "build" / "gls" / "logs"
+    log_dir = DV.parent / "build" / args.target / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     failed = len(missing)
     total = len(args.names) + len(args.vvp)
@@ -59,7 +60,7 @@ def main():
         futures += [pool.submit(run_vvp, image, log_dir, args.timeout) for image in args.vvp]
         for future in concurrent.futures.as_completed(futures):
             name, passed, reason, elapsed = future.result()
-            detail = "" if passed else f" {reason}, build/gls/logs/{name}.log"
+            detail = "" if passed else f" {reason}, build/{args.target}/logs/{name}.log"
             print(f"{'PASS' if passed else 'FAIL':5} {name} ({elapsed:.1f} s){detail}", flush=True)
             failed += 0 if passed else 1
 

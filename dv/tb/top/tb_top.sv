@@ -123,6 +123,15 @@ module tb_top;
       .irq_o       (irq)
   );
 
+  // The netlist keeps no RTL names inside the units, so the probes below are
+  // left out of the gate-level build and a test that needs them stops there.
+`ifdef SX_GLS
+  initial begin
+    ctl.hold_intake = 1'b0;
+    @(posedge ctl.hold_intake);
+    $fatal(1, "loop intake hold needs the RTL build");
+  end
+`else
   // Loop engine intake held by a test. The flop behind in_ready_o also gates
   // the loop queue's own push, so forcing it stops both sides of the handshake.
   initial begin
@@ -148,6 +157,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // Test selection, result and watchdog
   initial begin

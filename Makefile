@@ -135,8 +135,13 @@ gls:
 # Gate-level simulation of the whole block from the netlist of `make synth`: a
 # test of both clients in the top-level bench and a reset from X in Icarus.
 # The flow's synthesis step is rerun only when the RTL is newer than its netlist.
+# Yosys flattens the cells into the netlist for the Verilator build.
 GLS_TOP_NETLIST := build/synth/results/asap7/sx_top/base/1_2_yosys.v
+GLS_TOP_FLAT := build/gls_top/sx_top_flat.v
 GLS_TOP_TESTS := two_client_dumps
+GLS_COMB_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GLS_CELL_DIR)/*RVT*.v))
+GLS_FLAT_CELLS = $(patsubst $(GLS_CELL_DIR)/%,build/gls_top/cells/%,$(GLS_COMB_CELLS)) \
+  $(GLS_CELL_DIR)/dff.v $(GLS_CELL_DIR)/empty.v dv/gls/asap7_seq_cells.v
 
 .PHONY: gls-top
 
@@ -150,9 +155,16 @@ gls-top:
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/build/synth synth
 	@test -f $(GLS_TOP_NETLIST) || { echo "gls-top: no netlist at $(GLS_TOP_NETLIST)"; exit 1; }
-	@mkdir -p build/gls_top
+	@mkdir -p build/gls_top/cells
+	for cells in $(GLS_COMB_CELLS); do \
+	  sed -e '/^\s*specify/,/^\s*endspecify/d' -e '/^\s*primitive/,/^\s*endprimitive/d' $$cells \
+	    > build/gls_top/cells/$$(basename $$cells); \
+	done
+	GLS_FLAT_TOP=sx_top GLS_FLAT_NETLIST=$(GLS_TOP_NETLIST) GLS_FLAT_OUT=$(GLS_TOP_FLAT) \
+	  GLS_FLAT_CELLS="$(GLS_FLAT_CELLS)" nice -n 15 $(YOSYS) -q -l build/gls_top/flatten.log \
+	  -c dv/gls/flatten.tcl > /dev/null
 	nice -n 15 $(VERILATOR) $(GLS_FLAGS) +define+SX_GLS --Mdir build/gls_top -o sim --top-module tb_top \
-	  -f dv/gls/top.f $(GLS_TOP_NETLIST) $(GLS_CELLS) $(WAIVERS) > build/gls_top/build.log 2>&1 || \
+	  -f dv/gls/top.f $(GLS_TOP_FLAT) $(WAIVERS) > build/gls_top/build.log 2>&1 || \
 	  { tail -20 build/gls_top/build.log; exit 1; }
 	$(GLS_IVERILOG) -g2012 -o build/gls_top/top_reset_x.vvp -s tb_top_reset_x \
 	  dv/gls/tb_top_reset_x.sv $(GLS_TOP_NETLIST) $(GLS_X_CELLS) dv/tb/ram_macro/asap7_macro_models.sv \

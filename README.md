@@ -158,6 +158,7 @@ test list.
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
+| worst setup slack before placement at the slow corner, whole block | -67.8 ps (inside `sx_sched`) and +166.6 ps (inside `sx_search`), both below the target, every other unit +286.8 ps or more inside and every path between units +784.5 ps or more | +175 ps | `make synth` |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +144.6 ps (sx_disc, below the target), the other six units +200.8 ps or more, in the table below | +175 ps | `make synth-units` |
 | RTL line and branch coverage, 2,808 points, measured before the measurement tick and this release's changes and not rerun since | 98.5% | 90% | `make coverage` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take | 4 of 4 proved, unbounded | all proved | `make formal` |
@@ -202,6 +203,29 @@ violation, and no setup or hold violation at the slow and fast corners (worst
 setup slack +423 ps), on an earlier release of the RTL. `make pnr
 PNR_UNIT=sx_sched` was run once and stopped in clock tree synthesis (see
 the known issues). No other unit has been laid out.
+
+`make synth` synthesizes the whole block `sx_top` with the same constraints
+and keeps the large modules as hierarchy. One run on the RTL of this release
+(341b7ca, with the discriminator timing change c34e9f3) took 1 h 19 min and
+3.3 GB at most, on a machine loaded by other jobs. It gave 518,731 standard
+cells, 74,145 flops, 724 replica flops, 92 macros and 172,883 um^2 with the
+macros, before driver sizing. The script splits each figure by unit from the
+instance names and reports the worst path between two flops or macros of a
+unit and the worst path into it from the other units. `sx_ingest`,
+`sx_sched`, `sx_loop` and the top module of `sx_disc` fall below the flow's
+keep size and are flattened into the top level, so only their named cells
+count for them and the top level keeps the other 30,337 cells. The flattened
+units still have their flops and macros named, so their paths are complete.
+
+| unit | cells | flops | macros | replica flops | area with macros | worst path inside | worst path from the other units |
+|---|---|---|---|---|---|---|---|
+| sx_ingest | 2,226 (named) | 1,830 | 6 fakeregfile_128x64 | 0 | 2,406 um^2 | +407.0 ps, raw write address to the sample counter | +1,283.0 ps, engine visit to a raw ring read enable |
+| sx_sched | 31,951 (named) | 5,974 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | 11,740 um^2 | -67.8 ps, command owner to the budget's phase count | +784.5 ps, engine tick word to the tick store |
+| sx_corr | 132,876 | 16,472 | 16 fakeram7_2048x39 | 352 | 72,192 um^2 | +368.6 ps, span rate copy to a span product | +888.7 ps, partition to the code memory request |
+| sx_disc | 95,200 (named) | 13,849 | 27 fakeregfile_128x64 | 298 | 20,602 um^2 | +286.8 ps, update run state to the first CORDIC stage | +911.8 ps, engine dump to an intake slot |
+| sx_loop | 32,079 (named) | 6,343 | 6 fakeregfile_128x64 | 0 | 6,712 um^2 | +389.3 ps, summed frequency to a multiplier operand | +1,186.5 ps, divider request of the discriminator to the loop state |
+| sx_search | 142,118 | 20,027 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | 48,408 um^2 | +166.6 ps, queue state to the round robin's spend cost | +914.3 ps, sample counter to the hand-over block |
+| sx_port | 51,944 | 9,650 | 2 fakeregfile_128x64 | 0 | 8,068 um^2 | +560.3 ps, response ID to the ring write pointer | +1,010.7 ps, lost-interval client to a LOST_INTERVALS count |
 
 ## Known issues
 
@@ -265,16 +289,15 @@ the known issues). No other unit has been laid out.
   offset multiply of the pass set-up), within the scatter between runs.
   `sx_corr` keeps 32 kept copies of the carrier rate that the report does
   not count, because synthesis names them after the wires they drive.
-- The whole block has not been synthesized on the final RTL. `make synth` ran
-  on the RTL before the record-path and timing changes of this release
-  (4c0f7fe): 510,161 cells, 71,405 flops, 692 replica flops and 92 macros,
-  a worst setup slack of -26.5 ps inside `sx_search` (queue state to the
-  round robin's spend cost, a path that the carry-select adds of the round
-  robin now shorten) and +653.7 ps as the worst path between units (tick
-  activity of `sx_port` into the scheduler's tick batch). `sx_ingest`,
-  `sx_sched` and `sx_loop` fall below the flow's keep size there and are
-  flattened, so their cell counts in that run are partial. Only the sample ingest's
-  synthesized netlist has been simulated (`make gls`).
+- The whole block misses the 175 ps margin before placement in the `make
+  synth` run of this release (341b7ca). Inside `sx_sched` the command owner
+  reaches the budget's phase counts at -67.8 ps (16 endpoints, -433.7 ps in
+  total). The same path has +306.2 ps in `sx_sched` alone. In the whole
+  block the unit is flattened into the top level, and the path starts with
+  a ripple of nine majority cells there. Inside `sx_search` the
+  queue state reaches the round robin's spend cost at +166.6 ps (-26.5 ps
+  on the RTL before the carry-select adds). The worst hold slack is -49.8 ps
+  on ideal clocks, which the layout flow repairs after clock tree synthesis.
 - Only the sample ingest has been laid out. The constraints now refer the
   core ports to virtual clocks that carry the insertion delay of a unit's
   clock tree (445 ps slow, 305 ps fast, measured on the tree of `sx_sched`),

@@ -279,6 +279,12 @@ units still have their flops and macros named, so their paths are complete.
   code error of `sys_code_error_boc` barely moves off its start, which fits
   that dead zone, and both code-error runs end 12 ms after pull-in, before
   the code loop has settled.
+- A block that the ring overwrote before the engine read it is treated as
+  void, as specified, but the kind-4 event (ring overrun) that
+  `doc/interface.rst` specifies for both clients is not posted, so software
+  sees only the void epoch. A change that posts it passed the engine's unit
+  bench but dropped up to half of the reports that met an ingest event
+  within a cycle in the port bench, and was not merged.
 - The hand-over writes secondary index 0 and carrier phase 0, because the
   search estimates neither.
 - The admission proof names only channels 0 to 3 in its commands, the other

@@ -119,7 +119,8 @@ checks. `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench
 builds with `make build TB=<name>`. `make synth` runs synthesis and
 slow-corner timing of the whole block, `make synth-units` of each unit alone,
-`make gls` simulates the synthesized ingest, `make pnr PNR_UNIT=<module>`
+`make gls` simulates the synthesized ingest, `make gls-top` the
+synthesized whole block, `make pnr PNR_UNIT=<module>`
 lays out one unit, `make pnr-report PNR_UNIT=<module>` prints that layout's
 row of the table below, and `make coverage` measures line coverage over the
 test list.
@@ -164,6 +165,7 @@ test list.
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take | 4 of 4 proved, unbounded | all proved | `make formal` |
 | planted faults (37 rows) | 33 killed, 2 proved equivalent, 2 waived | all killed, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
+| two-client top-level test and a reset from X on the synthesized whole block | 2 of 2 pass (12 dumps of both clients compared with the model, every control output known from reset on) | all pass | `make gls-top` |
 
 The latency targets run from the front-end edge that delivers an epoch's
 last sample to the acceptance of the last write beat of its record, as
@@ -226,6 +228,31 @@ units still have their flops and macros named, so their paths are complete.
 | sx_loop | 32,079 (named) | 6,343 | 6 fakeregfile_128x64 | 0 | 6,712 um^2 | +389.3 ps, summed frequency to a multiplier operand | +1,186.5 ps, divider request of the discriminator to the loop state |
 | sx_search | 142,118 | 20,027 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | 48,408 um^2 | +166.6 ps, queue state to the round robin's spend cost | +914.3 ps, sample counter to the hand-over block |
 | sx_port | 51,944 | 9,650 | 2 fakeregfile_128x64 | 0 | 8,068 um^2 | +560.3 ps, response ID to the ring write pointer | +1,010.7 ps, lost-interval client to a LOST_INTERVALS count |
+
+`make gls-top` simulates the netlist of `make synth`. Yosys first flattens
+the platform's cell models into it, because Verilator spends most of its
+conversion inlining half a million cell instances, and the top-level bench
+is built on the result from `dv/gls/top.f` with `SX_GLS` defined. That
+build leaves out the bench's two probes of RTL internals (the loop intake
+hold and the scheduler's command log), so only tests that need neither can
+run there. The target runs `two_client_dumps`, a BPSK(1) channel of client 0
+and a BOC(1,1) channel of client 1 with 93-chip dumps whose records are
+checked against the model as in every top-level test, and a reset from X of
+the netlist in Icarus with the platform's four-state cells
+(`dv/gls/tb_top_reset_x.sv`). That bench requires every handshake output of
+the three bus ports, `fe_accept_o` and `irq_o` to be known from the second
+cycle of reset on, then reads six reset values and writes one register on
+each port. It needs the netlist of `make synth` and stays out of CI. The
+figures below come from its steps run on the netlist of 341b7ca, on a machine
+shared with other jobs.
+
+| step | wall time | peak memory |
+|---|---|---|
+| Yosys flattening of the cells | 4 min | below the Verilator build's |
+| Verilator build | 17 min conversion, 15 min C++ | 12.0 GB |
+| `two_client_dumps` (311,924 core cycles) | 3 min 33 s | 38 MB |
+| Icarus build | 1 min 43 s | 5.9 GB |
+| reset from X (2,140 core cycles) | 12 min 32 s | 2.2 GB |
 
 ## Known issues
 
@@ -298,6 +325,10 @@ units still have their flops and macros named, so their paths are complete.
   queue state reaches the round robin's spend cost at +166.6 ps (-26.5 ps
   on the RTL before the carry-select adds). The worst hold slack is -49.8 ps
   on ideal clocks, which the layout flow repairs after clock tree synthesis.
+- The whole-block netlist runs only `two_client_dumps` in `make gls-top`.
+  At about 1,470 core cycles a second, `bpsk_boc_e2e` (2.43 M cycles) would
+  take about 28 minutes and has not been run on it. The Verilator build
+  needs 12 GB, so it cannot run beside a layout on a 24 GB machine.
 - Only the sample ingest has been laid out. The constraints now refer the
   core ports to virtual clocks that carry the insertion delay of a unit's
   clock tree (445 ps slow, 305 ps fast, measured on the tree of `sx_sched`),

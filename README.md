@@ -254,7 +254,7 @@ the netlist in Icarus with the platform's four-state cells
 the three bus ports, `fe_accept_o` and `irq_o` to be known from the second
 cycle of reset on, then reads six reset values and writes one register on
 each port. It needs the netlist of `make synth` and stays out of CI. The
-figures below come from its steps run on the netlist of 341b7ca, on a machine
+figures below come from its steps, run one by one on the netlist of 341b7ca (not yet as one command), on a machine
 shared with other jobs.
 
 | step | wall time | peak memory |

@@ -190,7 +190,7 @@ gls-top:
 # Planted faults of the units whose own tests pass, each on a copy of the tree
 MUTANT_UNITS ?= ingest corr sched port loop search disc
 mutants:
-	python3 dv/mutants/mutants.py run $(MUTANT_UNITS) -j 4
+	python3 dv/mutants/mutants.py run $(MUTANT_UNITS) -j $(JOBS)
 
 # Proofs of dv/formal/<name>/<name>.sby; anything but a pass fails
 formal:

@@ -57,6 +57,20 @@ module sx_sched_budget
     return decimated ? QuarterW'(DecimatedCost) : QuarterW'(FullRateCost);
   endfunction
 
+  // Count after its raises and lowers
+  function automatic phase_count_t stepped_count(phase_count_t count, logic [1:0] raise,
+                                                 logic [1:0] lower);
+    logic [3:0] steps;
+    steps = {raise, lower};
+    case (steps)
+      4'b01_00, 4'b10_01: return count + phase_count_t'(1);
+      4'b10_00: return count + phase_count_t'(2);
+      4'b00_01, 4'b01_10: return count - phase_count_t'(1);
+      4'b00_10: return count - phase_count_t'(2);
+      default: return count;
+    endcase
+  endfunction
+
   logic [NumChannels-1:0] enabled_q;
   logic [NumChannels-1:0] decim_q;
   phase_t [NumChannels-1:0] phase_q;
@@ -70,7 +84,12 @@ module sx_sched_budget
   quarter_t [NumClients-1:0] held_q;
   quarter_t [NumClients-1:0] held_d;
   quarter_t enable_charge;
-  quarter_t release_charge;
+  logic [NumClients-1:0] owner_hit;
+  logic [SumW-1:0] total_step;
+  logic [SumW-1:0] total_base;
+  quarter_t [NumClients-1:0] cost_base;
+  quarter_t [NumClients-1:0] cost_step;
+  quarter_t [NumClients-1:0] held_up;
   logic chan_enabled_q;
   logic chan_decim_q;
   phase_t chan_phase_q;
@@ -85,17 +104,16 @@ module sx_sched_budget
   phase_t [NumClients-1:0] move_from;
   phase_t [NumClients-1:0] move_to;
 
-  assign enable_charge  = charge_of(enable_decim_i);
-  assign release_charge = charge_of(chan_decim_q);
+  assign enable_charge = charge_of(enable_decim_i);
 
   // Rebalancers
   // A decimated disable starts its client's rebalancer when that is idle. One
   // that lands while a move waits for its round or short visit is picked up by
   // the plan that follows the move.
   for (genvar k = 0; k < NumClients; k++) begin : gen_balance
-    assign balance_start[k] = disable_commit_i && chan_decim_q && owner_i == 1'(k) &&
-        !balancing_o[k];
-    assign balance_abort[k] = disable_commit_i && owner_i == 1'(k) && chan_i == short_chan_o[k];
+    assign owner_hit[k] = owner_i == 1'(k);
+    assign balance_start[k] = disable_commit_i && chan_decim_q && owner_hit[k] && !balancing_o[k];
+    assign balance_abort[k] = disable_commit_i && owner_hit[k] && chan_i == short_chan_o[k];
 
     sx_sched_balance #(
         .Client(1'(k))
@@ -128,43 +146,47 @@ module sx_sched_budget
     assign short_chan_o[k] = move_chan[k];
   end
 
-  // Charges and counts
+  // Charges
   // A decimated disable keeps its quarter unit charged in held_q until the
-  // client's phases are within one again.
+  // client's phases are within one again. Each charge is a base formed from
+  // the flops plus one step that the commits select.
+  assign total_step = enable_commit_i ? SumW'(enable_charge) :
+      disable_commit_i && !chan_decim_q ? -SumW'(FullRateCost) : '0;
+
   always_comb begin
-    phase_count_d = phase_count_q;
-    cost_d        = cost_q;
-    total_d       = total_q;
-    held_d        = held_q;
-
-    if (enable_commit_i) begin
-      cost_d[owner_i] = cost_d[owner_i] + enable_charge;
-      total_d         = total_d + SumW'(enable_charge);
-      if (enable_decim_i) begin
-        phase_count_d[owner_i][enable_phase_i] = phase_count_d[owner_i][enable_phase_i] + 1'b1;
-      end
-    end
-
-    if (disable_commit_i) begin
-      if (chan_decim_q) begin
-        held_d[owner_i] = held_d[owner_i] + release_charge;
-        phase_count_d[owner_i][chan_phase_q] = phase_count_d[owner_i][chan_phase_q] - 1'b1;
-      end else begin
-        cost_d[owner_i] = cost_d[owner_i] - release_charge;
-        total_d         = total_d - SumW'(release_charge);
-      end
-    end
-
+    total_base = total_q;
     for (int k = 0; k < NumClients; k++) begin
-      if (move[k]) begin
-        phase_count_d[k][move_from[k]] = phase_count_d[k][move_from[k]] - 1'b1;
-        phase_count_d[k][move_to[k]]   = phase_count_d[k][move_to[k]] + 1'b1;
-      end
       if (balance_release[k]) begin
-        cost_d[k] = cost_d[k] - held_q[k];
-        total_d   = total_d - SumW'(held_q[k]);
-        held_d[k] = '0;
+        total_base = total_base - SumW'(held_q[k]);
       end
+    end
+  end
+
+  assign total_d = total_base + total_step;
+
+  for (genvar k = 0; k < NumClients; k++) begin : gen_charges
+    assign cost_base[k] = balance_release[k] ? cost_q[k] - held_q[k] : cost_q[k];
+    assign cost_step[k] = owner_hit[k] ? QuarterW'(total_step) : '0;
+    assign cost_d[k] = cost_base[k] + cost_step[k];
+    assign held_up[k] = held_q[k] + QuarterW'(DecimatedCost);
+    assign held_d[k] = balance_release[k] ? '0 :
+        owner_hit[k] && disable_commit_i && chan_decim_q ? held_up[k] : held_q[k];
+  end
+
+  // Phase counts
+  // Every count picks its next value from copies stepped ahead from the flops,
+  // so the commits and the owner reach the count flops through a multiplexer
+  // only. A move and a commit can meet on one count, which then steps by two.
+  for (genvar k = 0; k < NumClients; k++) begin : gen_client_counts
+    for (genvar p = 0; p < NumPhases; p++) begin : gen_phase_counts
+      logic [1:0] raise;
+      logic [1:0] lower;
+
+      assign raise = 2'(owner_hit[k] && enable_commit_i && enable_decim_i &&
+          enable_phase_i == phase_t'(p)) + 2'(move[k] && move_to[k] == phase_t'(p));
+      assign lower = 2'(owner_hit[k] && disable_commit_i && chan_decim_q &&
+          chan_phase_q == phase_t'(p)) + 2'(move[k] && move_from[k] == phase_t'(p));
+      assign phase_count_d[k][p] = stepped_count(phase_count_q[k][p], raise, lower);
     end
   end
 

@@ -116,14 +116,12 @@ module sx_sched_cmd
   logic dividing;
   logic new_decim_q;
   quarter_t charge;
-  quarter_t quota;
-  logic [SumW-1:0] owner_sum_q;
-  logic [SumW-1:0] total_sum_q;
+  logic [NumClients-1:0] over_quota;
+  logic over_total;
+  logic over_quota_q;
+  logic over_total_q;
+  phase_t [NumClients-1:0] best_phase;
   phase_t best_phase_q;
-  phase_count_t [NumPhases-1:0] owner_counts;
-  phase_t low_pair;
-  phase_t high_pair;
-  phase_t best_phase;
 
   // Budget
   logic enable_commit;
@@ -174,7 +172,6 @@ module sx_sched_cmd
   ) && reg_is_cfg(
       word
   ) == (op_q.op == OpCfgWrite || op_q.op == OpCfgRead);
-  assign quota = quota_i[owner];
   assign charge = new_decim_q ? QuarterW'(DecimatedCost) : QuarterW'(FullRateCost);
 
   always_comb begin
@@ -318,9 +315,9 @@ module sx_sched_cmd
         respond = 1'b1;
         if (limit_fail_q || remainder_q != '0) begin
           status = AdmitRefused;
-        end else if (owner_sum_q > SumW'(quota)) begin
+        end else if (over_quota_q) begin
           status = AdmitOverQuota;
-        end else if (total_sum_q > SumW'(TotalQuarters)) begin
+        end else if (over_total_q) begin
           status = AdmitOverTotal;
         end else begin
           enable_commit = 1'b1;
@@ -402,11 +399,24 @@ module sx_sched_cmd
   assign shifted = {remainder_q, dividend_q[DivW-1]};
   assign difference = {1'b0, shifted} - {2'b0, divisor_q};
 
-  // Least loaded phase of the owner, lowest number on a tie
-  assign owner_counts = phase_count[owner];
-  assign low_pair = owner_counts[1] < owner_counts[0] ? phase_t'(1) : phase_t'(0);
-  assign high_pair = owner_counts[3] < owner_counts[2] ? phase_t'(3) : phase_t'(2);
-  assign best_phase = owner_counts[high_pair] < owner_counts[low_pair] ? high_pair : low_pair;
+  // Least loaded phase, lowest number on a tie
+  function automatic phase_t least_loaded(phase_count_t [NumPhases-1:0] counts);
+    phase_t low_pair;
+    phase_t high_pair;
+    low_pair  = counts[1] < counts[0] ? phase_t'(1) : phase_t'(0);
+    high_pair = counts[3] < counts[2] ? phase_t'(3) : phase_t'(2);
+    return counts[high_pair] < counts[low_pair] ? high_pair : low_pair;
+  endfunction
+
+  // Admission checks of both clients
+  // We check both clients from the budget's flops and let the owner pick the
+  // result, which keeps the owner flop off the adders and compares.
+  for (genvar k = 0; k < NumClients; k++) begin : gen_client_checks
+    assign over_quota[k] = SumW'(cost[k]) + SumW'(charge) > SumW'(quota_i[k]);
+    assign best_phase[k] = least_loaded(phase_count[k]);
+  end
+
+  assign over_total = total + SumW'(charge) > SumW'(TotalQuarters);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,8 +426,8 @@ module sx_sched_cmd
       remainder_q  <= '0;
       step_q       <= '0;
       new_decim_q  <= 1'b0;
-      owner_sum_q  <= '0;
-      total_sum_q  <= '0;
+      over_quota_q <= 1'b0;
+      over_total_q <= 1'b0;
       best_phase_q <= '0;
     end else if (capture) begin
       limit_fail_q <= limit_fail_d;
@@ -430,9 +440,9 @@ module sx_sched_cmd
       dividend_q   <= dividend_q << 1;
       remainder_q  <= difference[DivW+1] ? shifted[DivW-1:0] : difference[DivW-1:0];
       step_q       <= step_q + 1'b1;
-      owner_sum_q  <= SumW'(cost[owner]) + SumW'(charge);
-      total_sum_q  <= total + SumW'(charge);
-      best_phase_q <= best_phase;
+      over_quota_q <= over_quota[owner];
+      over_total_q <= over_total;
+      best_phase_q <= best_phase[owner];
     end
   end
 

@@ -146,7 +146,7 @@ module sx_sched_budget_formal
   // Induction strengthening
   // Each client's cost is the charge of its enabled channels plus the charge
   // held for its rebalance, the lookup follows the executor's channel, and an
-  // enable under way was checked against the cost it will add to.
+  // enable that passed its checks still fits the quota and the total.
   logic [NumClients-1:0][SumW-1:0] charged;
   logic client;
 
@@ -189,9 +189,11 @@ module sx_sched_budget_formal
         assert (part_q.locked);
         assert (!enabled[u_cmd.op_q.chan]);
       end
-      if (state == ExecAdmit) begin
-        assert (u_cmd.owner_sum_q >= SumW'(cost[u_cmd.owner_q]) + SumW'(charge));
-        assert (u_cmd.total_sum_q >= total + SumW'(charge));
+      if (state == ExecAdmit && !u_cmd.over_quota_q) begin
+        assert (SumW'(cost[u_cmd.owner_q]) + SumW'(charge) <= SumW'(u_cmd.quota_i[u_cmd.owner_q]));
+      end
+      if (state == ExecAdmit && !u_cmd.over_total_q) begin
+        assert (total + SumW'(charge) <= SumW'(TotalQuarters));
       end
     end
   end

@@ -517,6 +517,15 @@ module sx_sched_cmd
       ControlWriteOwned,
       state_q == ExecWrite && op_q.op == OpCtlWrite |-> (op_lane_q == LaneW'(SrcLoop)) == (enabled[chan] && closed_q[chan]))
   `SX_ASSERT(WriteFollowsMerge, state_q == ExecMerge |=> state_q == ExecWrite)
+
+  // The owner's cost and quota hold still through an enable, so its quota
+  // check is exact. The total can only fall in that time.
+  `SX_ASSERT(
+      QuotaCheckCurrent,
+      state_q == ExecAdmit |-> over_quota_q == (SumW'(cost[owner]) + SumW'(charge) > SumW'(quota_i[owner])))
+  `SX_ASSERT(
+      TotalCheckSafe,
+      state_q == ExecAdmit && !over_total_q |-> total + SumW'(charge) <= SumW'(TotalQuarters))
   `SX_ASSERT_KNOWN(ResponseKnown, rsp_valid_o)
 
 endmodule

@@ -170,7 +170,7 @@ row of the table below.
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst setup slack before placement at the slow corner, whole block | -67.8 ps (inside `sx_sched`) and +166.6 ps (inside `sx_search`), both below the target, every other unit +286.8 ps or more inside and every path between units +784.5 ps or more | +175 ps | `make synth` |
+| worst setup slack before placement at the slow corner, whole block | -67.8 ps (inside `sx_sched`) and +166.6 ps (inside `sx_search`), both below the target, every other unit +286.8 ps or more inside and every path between units +784.5 ps or more, on 341b7ca (not yet rerun since the scheduler's timing change) | +175 ps | `make synth` |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +200.8 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc` |
 | RTL line and branch coverage, and cover points hit | not yet measured on this release's RTL (98.5% of 2,808 points before the measurement tick and this release's changes) | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job (its wait bound is checked in simulation only) | 6 of 6 proved, unbounded | all proved | `make formal` |
@@ -203,7 +203,7 @@ except where a row says otherwise.
 | unit | cells | flops | macros | replica flops | worst setup slack | worst path |
 |---|---|---|---|---|---|---|
 | sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps | sample lane to the sample counter |
-| sx_sched | 39,689 | 5,928 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +306.2 ps | command owner to a decimated phase count |
+| sx_sched | 39,625 | 5,910 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +359.7 ps | engine tick word to the tick store, with the budget's phase counts at +781.3 ps (`make synth SYNTH_UNIT=sx_sched` on 54dab27) |
 | sx_corr | 125,687 | 16,451 | 16 fakeram7_2048x39 | 352 | +286.1 ps | span rate copy to an 8 x 16 span product |
 | sx_disc | 93,615 | 13,831 | 27 fakeregfile_128x64 | 298 | +345.4 ps | interval's ε setting to its product with the peak envelope (`make synth SYNTH_UNIT=sx_disc` on c34e9f3) |
 | sx_loop | 43,221 | 6,256 | 6 fakeregfile_128x64 | 0 | +283.9 ps | loop multiplier operand to its partial product |
@@ -324,23 +324,33 @@ shared with other jobs.
 - The hand-over tests, `sys_search_detect` and the code-error runs take 4 to
   8 minutes of one core each, because every search job at the top level
   captures an 8 ms snapshot.
-- Unit timing before placement moves between runs by up to 184 ps on paths
-  whose RTL did not change. The CORDIC direction and the ε product of
+- Unit timing before placement moves between runs by several hundred ps on
+  paths whose RTL did not change. The CORDIC direction and the ε product of
   `sx_disc` gave +192.4 and +212.1 ps in the `make synth-units` run of
   cf13e5e and +376.7 and +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on
-  c34e9f3. `sx_search` meets the margin by only 26 ps (+200.8 ps, a 7 x 16
-  bin offset multiply of the pass set-up), within that scatter. `sx_corr`
-  keeps 32 kept copies of the carrier rate that the report does not count,
-  because synthesis names them after the wires they drive.
+  c34e9f3. In `make synth SYNTH_UNIT=sx_sched` the last posted block
+  reached client 0's tick index at +404.0 ps on 9134d12, and on 54dab27,
+  which changed only the executor and the budget, that endpoint is not
+  among the 1,000 worst, which end at +1,043.7 ps. `sx_search` meets the
+  margin by only 26 ps (+200.8 ps, a 7 x 16 bin offset multiply of the pass
+  set-up), within that scatter. `sx_corr` keeps 32 kept copies of the
+  carrier rate that the report does not count, because synthesis names them
+  after the wires they drive.
 - The whole block misses the 175 ps margin before placement in the `make
-  synth` run of this release (341b7ca). Inside `sx_sched` the command owner
-  reaches the budget's phase counts at -67.8 ps (16 endpoints, -433.7 ps in
-  total). The same path has +306.2 ps in `sx_sched` alone. In the whole
-  block the unit is flattened into the top level, and the path starts with
-  a ripple of nine majority cells there. Inside `sx_search` the
-  queue state reaches the round robin's spend cost at +166.6 ps (-26.5 ps
-  on the RTL before the carry-select adds). The worst hold slack is -49.8 ps
-  on ideal clocks, which the layout flow repairs after clock tree synthesis.
+  synth` run of 341b7ca. Inside `sx_sched` the command owner reached the
+  budget's phase counts at -67.8 ps (16 endpoints, -433.7 ps in total), and
+  the same path had +306.2 ps in `sx_sched` alone. In the whole block the
+  unit is flattened into the top level, and the path started with a ripple
+  of nine majority cells there. The executor now registers each client's
+  quota check and leaves the owner only a select, and the budget steps its
+  phase counts from values formed ahead from their flops. In `make synth
+  SYNTH_UNIT=sx_sched` on 54dab27 the phase counts have +781.3 ps and the
+  unit's worst path is the engine's tick word into the tick store
+  (+359.7 ps). The whole block has not been rerun on that RTL. Inside
+  `sx_search` the queue state reaches the round robin's spend cost at
+  +166.6 ps (-26.5 ps on the RTL before the carry-select adds). The worst
+  hold slack is -49.8 ps on ideal clocks, which the layout flow repairs
+  after clock tree synthesis.
   The run's RTL predates two small fixes of this release in `sx_port_axi`
   (a restart request in the cycle of the restart) and `sx_search_wdrr` (the
   pay-off rule). `make gls-top` simulates the netlist of that run.
@@ -361,8 +371,9 @@ shared with other jobs.
   (the scheduler's RTL differs from it in assertions only, which synthesis
   leaves out) and was stopped after 60 minutes at 20% of its first pass,
   with 14.1 GB in use and no violation so far, because it and the other
-  jobs of the machine had run out of memory. The layout of `sx_sched` needs
-  the machine to itself for detailed route. A single latency per clock is
+  jobs of the machine had run out of memory. Both attempts predate the
+  executor and budget change of 54dab27. The layout of `sx_sched` needs the
+  machine to itself for detailed route. A single latency per clock is
   pessimistic by about 140 ps for hold at the fast corner's outputs and the
   slow corner's inputs. `make pnr-report` has not yet read a finished
   layout.

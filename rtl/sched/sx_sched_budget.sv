@@ -57,16 +57,15 @@ module sx_sched_budget
     return decimated ? QuarterW'(DecimatedCost) : QuarterW'(FullRateCost);
   endfunction
 
-  // Count after its raises and lowers
-  function automatic phase_count_t stepped_count(phase_count_t count, logic [1:0] raise,
+  // Count after a raise and up to two lowers
+  function automatic phase_count_t stepped_count(phase_count_t count, logic raise,
                                                  logic [1:0] lower);
-    logic [3:0] steps;
+    logic [2:0] steps;
     steps = {raise, lower};
     case (steps)
-      4'b01_00, 4'b10_01: return count + phase_count_t'(1);
-      4'b10_00: return count + phase_count_t'(2);
-      4'b00_01, 4'b01_10: return count - phase_count_t'(1);
-      4'b00_10: return count - phase_count_t'(2);
+      3'b1_00: return count + phase_count_t'(1);
+      3'b0_01, 3'b1_10: return count - phase_count_t'(1);
+      3'b0_10: return count - phase_count_t'(2);
       default: return count;
     endcase
   endfunction
@@ -176,14 +175,15 @@ module sx_sched_budget
   // Phase counts
   // Every count picks its next value from copies stepped ahead from the flops,
   // so the commits and the owner reach the count flops through a multiplexer
-  // only. A move and a commit can meet on one count, which then steps by two.
+  // only. A move never meets an enable of its client, but it can meet a
+  // disable, which then lowers the old phase by two.
   for (genvar k = 0; k < NumClients; k++) begin : gen_client_counts
     for (genvar p = 0; p < NumPhases; p++) begin : gen_phase_counts
-      logic [1:0] raise;
+      logic raise;
       logic [1:0] lower;
 
-      assign raise = 2'(owner_hit[k] && enable_commit_i && enable_decim_i &&
-          enable_phase_i == phase_t'(p)) + 2'(move[k] && move_to[k] == phase_t'(p));
+      assign raise = (owner_hit[k] && enable_commit_i && enable_decim_i &&
+          enable_phase_i == phase_t'(p)) || (move[k] && move_to[k] == phase_t'(p));
       assign lower = 2'(owner_hit[k] && disable_commit_i && chan_decim_q &&
           chan_phase_q == phase_t'(p)) + 2'(move[k] && move_from[k] == phase_t'(p));
       assign phase_count_d[k][p] = stepped_count(phase_count_q[k][p], raise, lower);
@@ -287,6 +287,7 @@ module sx_sched_budget
   `SX_ASSERT(EnableOfDisabled, enable_commit_i |-> !enabled_q[chan_i])
   `SX_ASSERT(DisableOfEnabled, disable_commit_i |-> enabled_q[chan_i])
   `SX_ASSERT(EnableNotBalancing, enable_commit_i |-> !balancing_o[owner_i])
+  `SX_ASSERT(EnableNotMoving, enable_commit_i |-> !move[owner_i])
   `SX_ASSERT(DecimatedDisableNotPlanning,
              disable_commit_i && decim_q[chan_i] |-> !planning_o[owner_i])
   `SX_ASSERT(MoveNotDisabled, !(move[0] && balance_abort[0]) && !(move[1] && balance_abort[1]))

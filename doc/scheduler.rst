@@ -373,16 +373,19 @@ Latch and store
 ~~~~~~~~~~~~~~~
 
 The engine returns ``tick_valid_i`` with ``tick_latch_t`` two cycles after
-the writeback of a tick visit. The scheduler writes the channel's
-``tick_entry_t`` into the tick store and sets its latched bit in the same
-cycle. The entry takes the generation from the scheduler and ORs the
-scheduler's late flag into the engine's invalid flag. A latch of a channel
-that has left the mask, or one from a tick that was abandoned, is dropped.
-The store is 128 entries of 175 bits in ``sx_ram_1r1w``, which maps to
-three 128 x 64 register files side by side. Its read port belongs to the
-port, and data comes one cycle after ``tick_rd_en_i``. A store write only
-goes to a masked channel that has not latched, and the port reads only
-channels of a finished batch, so a read and a write never meet on one entry.
+the writeback of a tick visit. The scheduler registers the latch as it
+arrives, and in the next cycle it writes the channel's ``tick_entry_t`` into
+the tick store and sets its latched bit. The register is there for timing,
+because the latch's channel number selects from the wait mask, the flags and
+the generations before the store write. The entry takes the generation from
+the scheduler and ORs the scheduler's late flag into the engine's invalid
+flag. A latch of a channel that has left the mask by then, or one from a
+tick that was abandoned, is dropped. The store is 128 entries of 175 bits
+in ``sx_ram_1r1w``, which maps to three 128 x 64 register files side by
+side. Its read port belongs to the port, and data comes one cycle after
+``tick_rd_en_i``. A store write only goes to a masked channel that has not
+latched, and the port reads only channels of a finished batch, so a read and
+a write never meet on one entry.
 
 Batch
 ~~~~~

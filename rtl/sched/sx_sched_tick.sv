@@ -110,6 +110,8 @@ module sx_sched_tick
   logic [TickOffsetW-1:0] tick_offset_q;
 
   // Store write
+  logic latch_valid_q;
+  tick_latch_t latch_q;
   logic store_wr;
   tick_entry_t store_entry;
   logic [$bits(tick_entry_t)-1:0] store_rd_data;
@@ -215,15 +217,15 @@ module sx_sched_tick
       mask_q        <= '0;
     end else begin
       for (int k = 0; k < NumClients; k++) begin
-        state_q[k]       <= state_d[k];
+        state_q[k] <= state_d[k];
         // Seen ahead of its block on a fresh post count, and kept through
         // the stale cycles of later posts until the tick is issued or skipped
         watched_q[k]     <= state_q[k] == TickSeek && primed_q[k] && !issue[k] && !skip[k] &&
             (watched_q[k] || (!post_valid_q && ahead[k] && !at_block[k]));
-        enable_q[k]      <= tick_cfg_i[k].enable;
-        settle_q[k]      <= waiting[k];
+        enable_q[k] <= tick_cfg_i[k].enable;
+        settle_q[k] <= waiting[k];
         all_latched_q[k] <= (mask_q[k] & ~latched_q) == '0;
-        period_q[k]      <= tick_cfg_i[k].period;
+        period_q[k] <= tick_cfg_i[k].period;
 
         // A rising enable restarts at k = 0, even behind a batch
         if (tick_cfg_i[k].enable && !enable_q[k]) begin
@@ -363,19 +365,35 @@ module sx_sched_tick
   assign tick_offset_o = tick_offset_q;
 
   // Latch intake
-  assign store_wr = tick_valid_i && waiting[tick_i.client] && mask_q[tick_i.client][tick_i.chan] &&
-      carried_q[tick_i.chan] && !latched_q[tick_i.chan];
+  // The engine's latch is registered on entry, because its channel number
+  // then selects from three masks and the generations before the store.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latch_valid_q <= 1'b0;
+    end else begin
+      latch_valid_q <= tick_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tick_valid_i) begin
+      latch_q <= tick_i;
+    end
+  end
+
+  assign store_wr = latch_valid_q && waiting[latch_q.client] &&
+      mask_q[latch_q.client][latch_q.chan] && carried_q[latch_q.chan] && !latched_q[latch_q.chan];
 
   always_comb begin
     store_entry = '{
-        gen: gen_i[tick_i.chan],
-        invalid: tick_i.invalid || late_q[tick_i.chan],
-        code_chip: tick_i.code_chip,
-        code_frac: tick_i.code_frac,
-        sec_index: tick_i.sec_index,
-        epoch: tick_i.epoch,
-        carr_phase: tick_i.carr_phase,
-        carr_freq: tick_i.carr_freq
+        gen: gen_i[latch_q.chan],
+        invalid: latch_q.invalid || late_q[latch_q.chan],
+        code_chip: latch_q.code_chip,
+        code_frac: latch_q.code_frac,
+        sec_index: latch_q.sec_index,
+        epoch: latch_q.epoch,
+        carr_phase: latch_q.carr_phase,
+        carr_freq: latch_q.carr_freq
     };
   end
 
@@ -395,7 +413,7 @@ module sx_sched_tick
         late_q[ev_chan_q]    <= !in_range;
       end
       if (store_wr) begin
-        latched_q[tick_i.chan] <= 1'b1;
+        latched_q[latch_q.chan] <= 1'b1;
       end
     end
   end
@@ -410,7 +428,7 @@ module sx_sched_tick
       .rd_addr_i(tick_rd_chan_i),
       .rd_data_o(store_rd_data),
       .wr_en_i  (store_wr),
-      .wr_addr_i(tick_i.chan),
+      .wr_addr_i(latch_q.chan),
       .wr_data_i(store_entry)
   );
 
@@ -433,10 +451,10 @@ module sx_sched_tick
   end
 
   `SX_ASSERT(OneTickVisitPerTick, ev2_q && still_armed |-> !sent_q[ev_chan_q])
-  `SX_ASSERT(LatchAfterTickVisit, store_wr |-> sent_q[tick_i.chan])
+  `SX_ASSERT(LatchAfterTickVisit, store_wr |-> sent_q[latch_q.chan])
   `SX_ASSERT(EvaluationOnLoad, ev1_q |-> !load_i && !commit_i)
   `SX_ASSERT(NoCommitWhileBusy, busy_o |-> !commit_i)
-  `SX_ASSERT(StoreReadNotWritten, tick_rd_en_i && store_wr |-> tick_rd_chan_i != tick_i.chan)
+  `SX_ASSERT(StoreReadNotWritten, tick_rd_en_i && store_wr |-> tick_rd_chan_i != latch_q.chan)
   `SX_ASSERT(TickOffsetInVisit, done_o && !ev_decim_q |=> tick_offset_q < 10'd256)
 `endif
 

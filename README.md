@@ -203,7 +203,7 @@ except where a row says otherwise.
 | unit | cells | flops | macros | replica flops | worst setup slack | worst path |
 |---|---|---|---|---|---|---|
 | sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps | sample lane to the sample counter |
-| sx_sched | 39,625 | 5,910 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +359.7 ps | engine tick word to the tick store, with the budget's phase counts at +781.3 ps (`make synth SYNTH_UNIT=sx_sched` on 54dab27) |
+| sx_sched | 39,605 | 6,090 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +625.2 ps | a client's phase counts to its rebalancer's balance compare, with the phase counts themselves at +676.0 ps (`make synth SYNTH_UNIT=sx_sched` on ffc5d54) |
 | sx_corr | 125,687 | 16,451 | 16 fakeram7_2048x39 | 352 | +286.1 ps | span rate copy to an 8 x 16 span product |
 | sx_disc | 93,615 | 13,831 | 27 fakeregfile_128x64 | 298 | +345.4 ps | interval's ε setting to its product with the peak envelope (`make synth SYNTH_UNIT=sx_disc` on c34e9f3) |
 | sx_loop | 43,221 | 6,256 | 6 fakeregfile_128x64 | 0 | +283.9 ps | loop multiplier operand to its partial product |
@@ -344,9 +344,12 @@ shared with other jobs.
   of nine majority cells there. The executor now registers each client's
   quota check and leaves the owner only a select, and the budget steps its
   phase counts from values formed ahead from their flops. In `make synth
-  SYNTH_UNIT=sx_sched` on 54dab27 the phase counts have +781.3 ps and the
-  unit's worst path is the engine's tick word into the tick store
-  (+359.7 ps). The whole block has not been rerun on that RTL. Inside
+  SYNTH_UNIT=sx_sched` on 54dab27 the phase counts had +781.3 ps, and the
+  unit's worst path was the engine's tick word into the tick store
+  (+359.7 ps), so the scheduler now registers the tick latch on entry. On
+  ffc5d54 the same target gives the phase counts +676.0 ps and the unit
+  +625.2 ps (a client's phase counts to its rebalancer's balance compare).
+  The whole block has not been rerun on that RTL. Inside
   `sx_search` the queue state reaches the round robin's spend cost at
   +166.6 ps (-26.5 ps on the RTL before the carry-select adds). The worst
   hold slack is -49.8 ps on ideal clocks, which the layout flow repairs
@@ -372,8 +375,8 @@ shared with other jobs.
   leaves out) and was stopped after 60 minutes at 20% of its first pass,
   with 14.1 GB in use and no violation so far, because it and the other
   jobs of the machine had run out of memory. Both attempts predate the
-  executor and budget change of 54dab27. The layout of `sx_sched` needs the
-  machine to itself for detailed route. A single latency per clock is
-  pessimistic by about 140 ps for hold at the fast corner's outputs and the
-  slow corner's inputs. `make pnr-report` has not yet read a finished
-  layout.
+  scheduler's timing changes of 54dab27 and ffc5d54. The layout of
+  `sx_sched` needs the machine to itself for detailed route. A single
+  latency per clock is pessimistic by about 140 ps for hold at the fast
+  corner's outputs and the slow corner's inputs. `make pnr-report` has not
+  yet read a finished layout.

@@ -24,3 +24,8 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/port/sx_port.sv" -match "*s_a?prot_i*"
 // control writes return no data.
 lint_off -rule UNUSEDSIGNAL -file "rtl/loop/sx_loop.sv" -match "*'part_i'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/loop/sx_loop.sv" -match "*'rsp_i'*"
+
+// The round robin's size parameters keep the names and defaults of the search
+// package's constants, so its logic reads the same at the smaller sizes of
+// the wait bound proof.
+lint_off -rule VARHIDDEN -file "rtl/search/sx_search_wdrr.sv" -match "*upper scope*"

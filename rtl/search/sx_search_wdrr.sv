@@ -12,7 +12,18 @@
 module sx_search_wdrr
   import sx_pkg::*;
   import sx_search_pkg::*;
-(
+#(
+    // Sizes of the search unit, smaller only in the proof of the wait bound
+    parameter int unsigned CostW = sx_search_pkg::CostW,
+    parameter int unsigned PassCostW = sx_search_pkg::PassCostW,
+    parameter int unsigned DeficitW = sx_search_pkg::DeficitW,
+    parameter int unsigned MaxJobCost = sx_search_pkg::MaxJobCost,
+    parameter int unsigned RefineSetup = sx_search_pkg::RefineSetup,
+    parameter int unsigned FinePrice = sx_search_pkg::FinePrice,
+    parameter type cost_t = logic [CostW-1:0],
+    parameter type pass_cost_t = logic [PassCostW-1:0],
+    parameter type deficit_t = logic signed [DeficitW-1:0]
+) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic       [NumClients-1:0][7:0] weight_i,

@@ -9,7 +9,20 @@
 module sx_search_wdrr_formal
   import sx_pkg::*;
   import sx_search_pkg::*;
-(
+#(
+    // Sizes of the round robin, the search unit's unless the wait bound
+    // proof sets smaller ones
+    parameter int unsigned CostW = sx_search_pkg::CostW,
+    parameter int unsigned PassCostW = sx_search_pkg::PassCostW,
+    parameter int unsigned DeficitW = sx_search_pkg::DeficitW,
+    parameter int unsigned MaxJobCost = sx_search_pkg::MaxJobCost,
+    parameter int unsigned JobPrice = sx_search_pkg::JobPrice,
+    parameter int unsigned RefineSetup = sx_search_pkg::RefineSetup,
+    parameter int unsigned FinePrice = sx_search_pkg::FinePrice,
+    parameter type cost_t = logic [CostW-1:0],
+    parameter type pass_cost_t = logic [PassCostW-1:0],
+    parameter type deficit_t = logic signed [DeficitW-1:0]
+) (
     input logic                             clk_i,
     input logic                             rst_ni,
     input logic       [NumClients-1:0][7:0] weight_i,
@@ -36,7 +49,14 @@ module sx_search_wdrr_formal
   logic grant_client;
   deficit_t [NumClients-1:0] deficit;
 
-  sx_search_wdrr u_wdrr (
+  sx_search_wdrr #(
+      .CostW      (CostW),
+      .PassCostW  (PassCostW),
+      .DeficitW   (DeficitW),
+      .MaxJobCost (MaxJobCost),
+      .RefineSetup(RefineSetup),
+      .FinePrice  (FinePrice)
+  ) u_wdrr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .weight_i      (weight_i),

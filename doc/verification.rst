@@ -1162,23 +1162,68 @@ tested the sign of the sum, which wraps in 36 bits for a client of weight
 queued jobs. Such a client was left with up to 4.6 maximal jobs of debt
 instead of none. The pay-off now keeps the sum only for a client in debt.
 
-The wait bound is not proved. From the rules, while client ``c`` is
-backlogged and waits, the other client ``o`` is granted only while its
-charges less its refunds since the wait began are below its quantum
-``w_o x 133,543,205``, so ``c`` is served before ``o`` has been charged
-``(w_o + 1) x 133,543,205`` cycles. That is weaker than the requirement of
-one maximal job: at weights 3:1 a weight-1 client can wait for four maximal
-jobs of the other client's work (see the known issues). Before the quantum
-round at a pay-off was added, the count started again whenever ``o`` sat
-out a job end idle while in debt, because the pay-off cleared that debt
-while ``c`` stayed in debt, so a client that did so at every job end and had
-its next job queued for the very next pick held ``c`` off without bound. We
-wrote the bound, with that restart, as a property of the same harness with
-its own induction invariants. Its induction step did not finish within 15
-minutes at induction lengths 2 and 4 with yices, bitwuzla or boolector, so
-it is not part of ``make formal``. The bound, now without the restart, runs
-in every simulation instead, as ``PassedBelowQuantum`` and
-``WaitWithinBound`` in ``sx_search_wdrr``.
+``wdrr_wait`` proves the wait bound of ``sx_search_wdrr`` at a reduced
+size. From the rules, while client ``c`` is backlogged and waits, the other
+client ``o`` is granted only while its charges less its refunds since the
+wait began are below its quantum ``q_o = w_o x 133,543,205``, so ``c`` is
+served before ``o`` has been charged ``(w_o + 1) x 133,543,205`` cycles. That
+is weaker than the requirement of one maximal job: at weights 3:1 a weight-1
+client can wait for four maximal jobs of the other client's work (see the
+known issues).
+
+The harness runs the ``wdrr`` harness inside it, with its environment, its
+deficit model and its invariants, and sets the size parameters of the round
+robin as in the table below. At the defaults the parameters are the search
+package's constants, so the RTL is the same as in the product. The weights
+are free from 0 to 255 as before, so the quanta again run from one to 255
+maximal jobs.
+
+=================  ===========  =============  ===============
+parameter          full size    ``wdrr_wait``  ``wdrr_reach``
+=================  ===========  =============  ===============
+``CostW``          27           6              3
+``PassCostW``      17           4              2
+``DeficitW``       36           15             12
+``MaxJobCost``     133,543,205  50             7
+``JobPrice``       200          4              1
+``RefineSetup``    250          3              1
+``FinePrice``      83,140       20             3
+=================  ===========  =============  ===============
+
+Client ``c`` waits in every cycle that follows one in which it was
+backlogged and not granted. The harness counts ``o``'s charges less its
+refunds from the first cycle of the wait and clears the count when the wait
+ends, so the charge of a job granted to ``o`` just before the wait is not
+counted, but its refund is. The proof shows that, while ``c`` waits:
+
+* ``o`` is granted only while the count is below ``q_o``.
+* The count stays below ``q_o`` plus one maximal job.
+
+The induction follows the argument in :doc:`search`, and its invariants are
+proved with the rest. No deficit reaches its quantum, because a quantum is
+gained only in debt. While ``c`` waits and was the client served last, the
+count is zero. While ``c`` waits in debt, no quantum round has come since
+the wait began, so ``o``'s deficit and the count add up to less than
+``q_o``. A refund takes at most one maximal job off the count. The two
+properties run at the full size in every simulation as
+``PassedBelowQuantum`` and ``WaitWithinBound`` in ``sx_search_wdrr``, which
+keep the same count.
+
+``wdrr_reach`` runs the same harness in cover mode at the smaller size of
+the table and passes only when every cover statement is reached within 24
+steps. It reaches a grant of ``o`` at a count of ``q_o - 1`` and a count of
+``q_o`` plus one maximal job less one, so neither bound can be lowered for
+the weight that the solver picked. At the size of ``wdrr_wait`` the second
+cover had not been reached after 10 minutes.
+
+The bound is not proved at the full size. With 36-bit deficits the same
+harness passed its base case, but the induction step had not finished after
+20 minutes with yices or after 7 minutes with bitwuzla. At 9-bit costs, a
+maximal job of 500 and 18-bit deficits it had not finished after 11 minutes
+with yices. abc pdr, tried first at 3-bit costs, had settled 28 of its 61
+assertions after 20 minutes. The ``wdrr`` proof shows at the full size that the
+RTL follows the pick and deficit rules, but the step from those rules to the
+bound is proved only at the reduced size.
 
 We checked that every proof can fail by planting a fault in a copy of the
 RTL and running the proof on it. Each fault below ended in a failed or
@@ -1205,6 +1250,9 @@ ring       restart request kept through the restart (the old RTL)        counter
 wdrr       idle pay-off keeps a wrapped sum (the old RTL)                induction fails
 wdrr       turn offered first to the client served last                  induction fails
 wdrr       no quantum round at a pay-off (the old rule)                  induction fails
+wdrr_wait  no quantum round at a pay-off (the old rule)                  induction fails
+wdrr_wait  charge at the grant not taken off the deficit                 induction fails
+wdrr_wait  quantum round at a pick for client 0 only                     induction fails
 =========  ============================================================  =================
 
 The budget faults need an enable of about twenty cycles before they show, so

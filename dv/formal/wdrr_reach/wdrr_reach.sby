@@ -1,6 +1,6 @@
-# The wait bound harness at its reduced size reaches both bounds: a grant of
-# the other client at its quantum less one, and its charges at its quantum
-# and one maximal job less one, so the wait bound is tight
+# The wait bound harness at 3-bit costs and a maximal job of 7 reaches both
+# bounds: a grant of the other client at its quantum less one, and its
+# charges at its quantum and one maximal job less one
 [options]
 mode cover
 depth 24
@@ -9,7 +9,7 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS sx_pkg.sv sx_search_pkg.sv sx_search_add_select.sv sx_search_wdrr.sv sx_search_wdrr_formal.sv sx_search_wdrr_wait_formal.sv --top sx_search_wdrr_wait_formal
+read_slang -DFORMAL -DSYNTHESIS sx_pkg.sv sx_search_pkg.sv sx_search_add_select.sv sx_search_wdrr.sv sx_search_wdrr_formal.sv sx_search_wdrr_wait_formal.sv --top sx_search_wdrr_wait_formal -G CostW=3 -G PassCostW=2 -G DeficitW=12 -G MaxJobCost=7 -G JobPrice=1 -G RefineSetup=1 -G FinePrice=3
 prep -top sx_search_wdrr_wait_formal
 
 [files]

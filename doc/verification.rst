@@ -995,24 +995,25 @@ every Verilator simulation checks them as well. Each harness also asserts
 induction invariants that tie the design's registers to the harness's own
 counters. They are proved with the rest and are listed with each proof.
 
-==========  ==================  ===========  ============  =========  ========
-proof       design              mode         engine        wall time  CPU time
-==========  ==================  ===========  ============  =========  ========
-``fifo``    ``sx_fifo``         prove, k=12  smtbmc yices  4 s        1 s
-``afifo``   ``sx_afifo``        prove, k=20  smtbmc yices  15 s       3 s
-``budget``  ``sx_sched_cmd``    prove, k=3   smtbmc yices  305 s      34 s
-``lanes``   ``sx_sched_lanes``  prove        abc pdr       19 s       2 s
-``ring``    ``sx_port_axi``     prove, k=6   smtbmc yices  201 s      55 s
-``wdrr``    ``sx_search_wdrr``  prove, k=2   smtbmc yices  17 s       14 s
-==========  ==================  ===========  ============  =========  ========
+==============  ==================  ===============  ============  =========  ========
+proof           design              mode             engine        wall time  CPU time
+==============  ==================  ===============  ============  =========  ========
+``fifo``        ``sx_fifo``         prove, k=12      smtbmc yices  1 s        1 s
+``afifo``       ``sx_afifo``        prove, k=20      smtbmc yices  4 s        3 s
+``budget``      ``sx_sched_cmd``    prove, k=3       smtbmc yices  26 s       24 s
+``lanes``       ``sx_sched_lanes``  prove            abc pdr       2 s        1 s
+``ring``        ``sx_port_axi``     prove, k=6       smtbmc yices  45 s       43 s
+``wdrr``        ``sx_search_wdrr``  prove, k=2       smtbmc yices  24 s       24 s
+``wdrr_reach``  ``sx_search_wdrr``  cover, 24 steps  smtbmc yices  28 s       27 s
+``wdrr_wait``   ``sx_search_wdrr``  prove, k=2       smtbmc yices  55 s       52 s
+==============  ==================  ===============  ============  =========  ========
 
-All six are unbounded proofs, and ``k`` is the induction length. The wall
-times of the first four come from one ``make formal`` run while the
-machine's load average was about 50 on 8 cores. The CPU times are the user
-times of sby and its solvers from a second run of each proof under
-``/usr/bin/time``, and each proof runs on one core. The ``ring`` and
-``wdrr`` times come from a later ``make formal`` run on a busy machine, and
-their CPU times are the process times that sby reports for that run.
+The seven proofs are unbounded, and ``k`` is the induction length.
+``wdrr_reach`` is a cover run, which passes only when every cover statement
+is reached within its 24 steps. All times come from one ``make formal`` run
+while the machine's load average was 15 to 20 on 8 cores, and the CPU times
+are the process times that sby reports. Each proof runs on one core. Under
+a load average of about 50 an earlier run took 305 s for ``budget``.
 
 ``fifo`` proves that ``sx_fifo`` at a depth of three loses, duplicates and
 reorders nothing and that its count matches its contents. The ordering
@@ -1213,17 +1214,19 @@ keep the same count.
 the table and passes only when every cover statement is reached within 24
 steps. It reaches a grant of ``o`` at a count of ``q_o - 1`` and a count of
 ``q_o`` plus one maximal job less one, so neither bound can be lowered for
-the weight that the solver picked. At the size of ``wdrr_wait`` the second
-cover had not been reached after 10 minutes.
+the weight that the solver picked. At the size of ``wdrr_wait`` the cover
+run had reached none of its statements after 11 minutes, at step 20.
 
 The bound is not proved at the full size. With 36-bit deficits the same
 harness passed its base case, but the induction step had not finished after
 20 minutes with yices or after 7 minutes with bitwuzla. At 9-bit costs, a
 maximal job of 500 and 18-bit deficits it had not finished after 11 minutes
 with yices. abc pdr, tried first at 3-bit costs, had settled 28 of its 61
-assertions after 20 minutes. The ``wdrr`` proof shows at the full size that the
-RTL follows the pick and deficit rules, but the step from those rules to the
-bound is proved only at the reduced size.
+assertions after 20 minutes. The full-size and pdr runs used a first form
+of the harness whose invariants read the model's deficits rather than the
+RTL's, which the ``wdrr`` harness proves equal. The ``wdrr`` proof shows at
+the full size that the RTL follows the pick and deficit rules, but the step
+from those rules to the bound is proved only at the reduced size.
 
 We checked that every proof can fail by planting a fault in a copy of the
 RTL and running the proof on it. Each fault below ended in a failed or
@@ -1251,7 +1254,7 @@ wdrr       idle pay-off keeps a wrapped sum (the old RTL)                inducti
 wdrr       turn offered first to the client served last                  induction fails
 wdrr       no quantum round at a pay-off (the old rule)                  induction fails
 wdrr_wait  no quantum round at a pay-off (the old rule)                  induction fails
-wdrr_wait  charge at the grant not taken off the deficit                 induction fails
+wdrr_wait  idle client gains its quantum at every pay-off                induction fails
 wdrr_wait  quantum round at a pick for client 0 only                     induction fails
 =========  ============================================================  =================
 
@@ -1261,7 +1264,11 @@ steps found the over-quota enable of the first fault as a real trace at step
 22. The ring faults were run as bounded runs of 16 and 24 steps with the
 same harness, which found traces at steps 11, 8 and 17. The ``wdrr``
 induction is two steps long, which the first cycles after reset already
-fill, so all three of its faults show up in the induction step.
+fill, so all three of its faults show up in the induction step. The
+``wdrr_wait`` faults also break the deficit checks of the ``wdrr`` harness
+inside it, which fail first. Bounded runs of 40 steps with those checks and
+the induction invariants removed found the wait bound itself broken, with
+``o`` granted at a count of ``q_o`` or more, at steps 13, 13 and 14.
 
 Gate-level simulation
 ---------------------

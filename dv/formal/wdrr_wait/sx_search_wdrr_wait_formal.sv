@@ -9,6 +9,7 @@ module sx_search_wdrr_wait_formal
   import sx_pkg::*;
   import sx_search_pkg::*;
 #(
+    // A reduced size, because the induction does not finish at the full size
     parameter int unsigned CostW = 6,
     parameter int unsigned PassCostW = 4,
     parameter int unsigned DeficitW = 15,
@@ -63,7 +64,7 @@ module sx_search_wdrr_wait_formal
       .pick_i       (pick_i)
   );
 
-  // Harness state
+  // Grants, job records and deficits
   logic live;
   logic grant;
   logic grant_client;

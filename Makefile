@@ -28,7 +28,7 @@ SIM_FLAGS = --binary --timing --assert -j $(SIM_JOBS) -Wno-fatal --timescale 1ps
 # objects come from the cache.
 OBJCACHE ?= $(shell command -v ccache)
 
-.PHONY: all lint elab test test-long build format clean mutants formal coverage
+.PHONY: all lint elab test test-long build format clean mutants formal formal-full coverage
 
 all: lint elab test
 
@@ -207,3 +207,14 @@ formal:
 	  fi; \
 	done; \
 	exit $$status
+
+# The wait bound proof at the full size, past the CI budget
+formal-full:
+	@mkdir -p build/formal
+	@rm -rf build/formal/wdrr_wait_full
+	@if TMPDIR=/tmp timeout 3600 sby -f -d build/formal/wdrr_wait_full dv/formal/wdrr_wait/wdrr_wait.sby full \
+	     > build/formal/wdrr_wait_full.log 2>&1 && grep -q "DONE (PASS" build/formal/wdrr_wait_full.log; then \
+	  echo "PASS  wdrr_wait full"; \
+	else \
+	  echo "FAIL  wdrr_wait full (build/formal/wdrr_wait_full.log)"; exit 1; \
+	fi

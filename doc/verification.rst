@@ -1163,8 +1163,9 @@ tested the sign of the sum, which wraps in 36 bits for a client of weight
 queued jobs. Such a client was left with up to 4.6 maximal jobs of debt
 instead of none. The pay-off now keeps the sum only for a client in debt.
 
-``wdrr_wait`` proves the wait bound of ``sx_search_wdrr`` at a reduced
-size. From the rules, while client ``c`` is backlogged and waits, the other
+``wdrr_wait`` proves the wait bound of ``sx_search_wdrr``. ``make formal``
+runs it at a reduced size, and ``make formal-full``, which stays outside CI,
+at the full size. From the rules, while client ``c`` is backlogged and waits, the other
 client ``o`` is granted only while its charges less its refunds since the
 wait began are below its quantum ``q_o = w_o x 133,543,205``, so ``c`` is
 served before ``o`` has been charged ``(w_o + 1) x 133,543,205`` cycles. That
@@ -1173,23 +1174,25 @@ client can wait for four maximal jobs of the other client's work (see the
 known issues).
 
 The harness runs the ``wdrr`` harness inside it, with its environment, its
-deficit model and its invariants, and sets the size parameters of the round
-robin as in the table below. At the defaults the parameters are the search
-package's constants, so the RTL is the same as in the product. The weights
-are free from 0 to 255 as before, so the quanta again run from one to 255
-maximal jobs.
+deficit model and its invariants, and passes the size parameters of the
+round robin down to both. At the defaults the parameters are the search
+package's constants, so the RTL is the same as in the product. The sby
+files set the reduced sizes of the table below. The weights are free from 0
+to 255 at every size, so the quanta always run from one to 255 maximal
+jobs.
 
-=================  ===========  =============  ===============
-parameter          full size    ``wdrr_wait``  ``wdrr_reach``
-=================  ===========  =============  ===============
-``CostW``          27           6              3
-``PassCostW``      17           4              2
-``DeficitW``       36           15             12
-``MaxJobCost``     133,543,205  50             7
-``JobPrice``       200          4              1
-``RefineSetup``    250          3              1
-``FinePrice``      83,140       20             3
-=================  ===========  =============  ===============
+=================  ===============  ===============  ===============
+parameter          full size        reduced size     ``wdrr_reach``
+=================  ===============  ===============  ===============
+``CostW``          27               6                3
+``PassCostW``      17               4                2
+``DeficitW``       36               15               12
+``MaxJobCost``     133,543,205      50               7
+``JobPrice``       200              4                1
+``RefineSetup``    250              3                1
+``FinePrice``      83,140           20               3
+make target        ``formal-full``  ``formal``       ``formal``
+=================  ===============  ===============  ===============
 
 Client ``c`` waits in every cycle that follows one in which it was
 backlogged and not granted. The harness counts ``o``'s charges less its
@@ -1217,16 +1220,16 @@ steps. It reaches a grant of ``o`` at a count of ``q_o - 1`` and a count of
 the weight that the solver picked. At the size of ``wdrr_wait`` the cover
 run had reached none of its statements after 11 minutes, at step 20.
 
-The bound is not proved at the full size. With 36-bit deficits the same
-harness passed its base case, but the induction step had not finished after
-20 minutes with yices or after 7 minutes with bitwuzla. At 9-bit costs, a
-maximal job of 500 and 18-bit deficits it had not finished after 11 minutes
-with yices. abc pdr, tried first at 3-bit costs, had settled 28 of its 61
-assertions after 20 minutes. The full-size and pdr runs used a first form
-of the harness whose invariants read the model's deficits rather than the
-RTL's, which the ``wdrr`` harness proves equal. The ``wdrr`` proof shows at
-the full size that the RTL follows the pick and deficit rules, but the step
-from those rules to the bound is proved only at the reduced size.
+At the full size the induction step takes longer than ``make formal``
+should wait. ``make formal-full`` runs it with bitwuzla at k=2, where it
+passed in 481 s (457 s of CPU time) under a load average of about 10. With
+yices it had not finished after 28 minutes. At 9-bit costs, a maximal job
+of 500 and 18-bit deficits the proof, run by hand with the harness
+parameters overridden, passed in 226 s on a quiet machine but had not
+finished after 11 minutes under a load average of about 25. ``make formal``
+therefore keeps the 6-bit size, to stay well inside its timeout on a busy
+machine. abc pdr, tried first at 3-bit costs on an earlier form of the
+harness, had settled 28 of its 61 assertions after 20 minutes.
 
 We checked that every proof can fail by planting a fault in a copy of the
 RTL and running the proof on it. Each fault below ended in a failed or

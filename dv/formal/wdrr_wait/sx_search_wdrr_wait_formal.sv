@@ -9,14 +9,13 @@ module sx_search_wdrr_wait_formal
   import sx_pkg::*;
   import sx_search_pkg::*;
 #(
-    // A reduced size, because the induction does not finish at the full size
-    parameter int unsigned CostW = 6,
-    parameter int unsigned PassCostW = 4,
-    parameter int unsigned DeficitW = 15,
-    parameter int unsigned MaxJobCost = 50,
-    parameter int unsigned JobPrice = 4,
-    parameter int unsigned RefineSetup = 3,
-    parameter int unsigned FinePrice = 20,
+    parameter int unsigned CostW = sx_search_pkg::CostW,
+    parameter int unsigned PassCostW = sx_search_pkg::PassCostW,
+    parameter int unsigned DeficitW = sx_search_pkg::DeficitW,
+    parameter int unsigned MaxJobCost = sx_search_pkg::MaxJobCost,
+    parameter int unsigned JobPrice = sx_search_pkg::JobPrice,
+    parameter int unsigned RefineSetup = sx_search_pkg::RefineSetup,
+    parameter int unsigned FinePrice = sx_search_pkg::FinePrice,
     parameter type cost_t = logic [CostW-1:0],
     parameter type pass_cost_t = logic [PassCostW-1:0]
 ) (

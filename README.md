@@ -110,7 +110,9 @@ make lint elab formal gls test coverage mutants
 `make lint` runs Verilator `-Wall` and slang on the simulation and synthesis
 builds. `make elab` elaborates the synthesis build in Yosys and fails on any
 latch, combinational loop, undriven or multiply driven net. `make formal`
-runs the SymbiYosys proofs of `dv/formal`. `make test` builds every bench
+runs the SymbiYosys proofs of `dv/formal`, and `make formal-full` runs the
+search round robin's wait bound proof at the full size, which takes about
+ten minutes and stays outside CI. `make test` builds every bench
 with Verilator line and cover-point coverage into `build/cov/<bench>`, runs
 every test in `dv/tests.list` and ends with `N passed, N failed`. Each test
 that passes leaves its coverage data in `build/cov/data`, and
@@ -174,6 +176,7 @@ row of the table below.
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +200.8 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc` |
 | RTL line and branch coverage, and cover points hit | not yet measured on this release's RTL (98.5% of 2,808 points before the measurement tick and this release's changes) | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job, and its wait bound (while a client waits, the other client's charges stay below its quantum and one maximal job) at 6-bit costs and 15-bit deficits, with both bounds reached in a cover run at 3-bit costs | 7 of 7 proved, unbounded, and 4 of 4 cover statements reached | all proved | `make formal` |
+| search round robin's wait bound at the full size (36-bit deficits, 27-bit costs) | proved, unbounded (k=2), in 481 s | proved | `make formal-full` |
 | planted faults, 76 rows (ingest 10, corr 10, sched 11, port 18, disc 9, loop 9, search 9) | see the CI run below | all killed or proved equivalent, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 | two-client top-level test and a reset from X on the synthesized whole block | 2 of 2 pass (12 dumps of both clients compared with the model, every control output known from reset on) | all pass | `make gls-top` |
@@ -272,13 +275,9 @@ shared with other jobs.
   221 M cycles against medium jobs, more than one maximal job
   (`search_share_w3_wait`, listed as failing). The round robin bounds to one
   maximal job only the start of a job queued by a client with nothing else
-  queued or running.
-- The search round robin's wait bound for a backlogged client (the other
-  client's quantum and one maximal job of its charges) is proved only at a
-  reduced size, with 6-bit costs, a maximal job of 50 cycles and 15-bit
-  deficits (`make formal`, `wdrr_wait`). At the full size it is checked in
-  simulation only (`WaitWithinBound`), because the full-size induction had
-  not finished after 20 minutes.
+  queued or running. `make formal` (at a reduced size) and
+  `make formal-full` prove that such a wait ends before the other client
+  has been charged, less refunds, its quantum and one maximal job.
 - Measured to the OKAY response instead of the last write beat, the last
   full-rate dumps of a worst-aligned 95-visit round land up to 7,354 cycles
   after their last sample at a 500-cycle response

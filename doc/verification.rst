@@ -999,19 +999,19 @@ counters. They are proved with the rest and are listed with each proof.
 proof           design              mode             engine        wall time  CPU time
 ==============  ==================  ===============  ============  =========  ========
 ``fifo``        ``sx_fifo``         prove, k=12      smtbmc yices  1 s        1 s
-``afifo``       ``sx_afifo``        prove, k=20      smtbmc yices  4 s        3 s
-``budget``      ``sx_sched_cmd``    prove, k=3       smtbmc yices  26 s       24 s
-``lanes``       ``sx_sched_lanes``  prove            abc pdr       2 s        1 s
-``ring``        ``sx_port_axi``     prove, k=6       smtbmc yices  45 s       43 s
-``wdrr``        ``sx_search_wdrr``  prove, k=2       smtbmc yices  24 s       24 s
-``wdrr_reach``  ``sx_search_wdrr``  cover, 24 steps  smtbmc yices  28 s       27 s
-``wdrr_wait``   ``sx_search_wdrr``  prove, k=2       smtbmc yices  55 s       52 s
+``afifo``       ``sx_afifo``        prove, k=20      smtbmc yices  4 s        4 s
+``budget``      ``sx_sched_cmd``    prove, k=3       smtbmc yices  31 s       32 s
+``lanes``       ``sx_sched_lanes``  prove            abc pdr       2 s        2 s
+``ring``        ``sx_port_axi``     prove, k=6       smtbmc yices  51 s       52 s
+``wdrr``        ``sx_search_wdrr``  prove, k=2       smtbmc yices  25 s       25 s
+``wdrr_reach``  ``sx_search_wdrr``  cover, 24 steps  smtbmc yices  29 s       29 s
+``wdrr_wait``   ``sx_search_wdrr``  prove, k=2       smtbmc yices  63 s       63 s
 ==============  ==================  ===============  ============  =========  ========
 
 The seven proofs are unbounded, and ``k`` is the induction length.
 ``wdrr_reach`` is a cover run, which passes only when every cover statement
 is reached within its 24 steps. All times come from one ``make formal`` run
-while the machine's load average was 15 to 20 on 8 cores, and the CPU times
+while the machine's load average was 5 to 8 on 8 cores, and the CPU times
 are the process times that sby reports. Each proof runs on one core. Under
 a load average of about 50 an earlier run took 305 s for ``budget``.
 
@@ -1259,6 +1259,7 @@ wdrr       no quantum round at a pay-off (the old rule)                  inducti
 wdrr_wait  no quantum round at a pay-off (the old rule)                  induction fails
 wdrr_wait  idle client gains its quantum at every pay-off                induction fails
 wdrr_wait  quantum round at a pick for client 0 only                     induction fails
+wdrr_wait  charge at the grant not taken off the deficit                 induction fails
 =========  ============================================================  =================
 
 The budget faults need an enable of about twenty cycles before they show, so
@@ -1270,8 +1271,11 @@ induction is two steps long, which the first cycles after reset already
 fill, so all three of its faults show up in the induction step. The
 ``wdrr_wait`` faults also break the deficit checks of the ``wdrr`` harness
 inside it, which fail first. Bounded runs of 40 steps with those checks and
-the induction invariants removed found the wait bound itself broken, with
-``o`` granted at a count of ``q_o`` or more, at steps 13, 13 and 14.
+the induction invariants removed found the wait bound itself broken for the
+first three, with ``o`` granted at a count of ``q_o`` or more, at steps 13,
+13 and 14. The fourth leaves both clients uncharged, so neither waits for
+long, and its bounded run found no break of the bound in 40 steps. The
+proof fails on it through the deficit checks.
 
 Gate-level simulation
 ---------------------

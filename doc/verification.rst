@@ -995,24 +995,25 @@ every Verilator simulation checks them as well. Each harness also asserts
 induction invariants that tie the design's registers to the harness's own
 counters. They are proved with the rest and are listed with each proof.
 
-==========  ==================  ===========  ============  =========  ========
-proof       design              mode         engine        wall time  CPU time
-==========  ==================  ===========  ============  =========  ========
-``fifo``    ``sx_fifo``         prove, k=12  smtbmc yices  4 s        1 s
-``afifo``   ``sx_afifo``        prove, k=20  smtbmc yices  15 s       3 s
-``budget``  ``sx_sched_cmd``    prove, k=3   smtbmc yices  305 s      34 s
-``lanes``   ``sx_sched_lanes``  prove        abc pdr       19 s       2 s
-``ring``    ``sx_port_axi``     prove, k=6   smtbmc yices  201 s      55 s
-``wdrr``    ``sx_search_wdrr``  prove, k=2   smtbmc yices  17 s       14 s
-==========  ==================  ===========  ============  =========  ========
+==============  ==================  ===============  ============  =========  ========
+proof           design              mode             engine        wall time  CPU time
+==============  ==================  ===============  ============  =========  ========
+``fifo``        ``sx_fifo``         prove, k=12      smtbmc yices  1 s        1 s
+``afifo``       ``sx_afifo``        prove, k=20      smtbmc yices  4 s        4 s
+``budget``      ``sx_sched_cmd``    prove, k=3       smtbmc yices  31 s       32 s
+``lanes``       ``sx_sched_lanes``  prove            abc pdr       2 s        2 s
+``ring``        ``sx_port_axi``     prove, k=6       smtbmc yices  51 s       52 s
+``wdrr``        ``sx_search_wdrr``  prove, k=2       smtbmc yices  25 s       25 s
+``wdrr_reach``  ``sx_search_wdrr``  cover, 24 steps  smtbmc yices  29 s       29 s
+``wdrr_wait``   ``sx_search_wdrr``  prove, k=2       smtbmc yices  63 s       63 s
+==============  ==================  ===============  ============  =========  ========
 
-All six are unbounded proofs, and ``k`` is the induction length. The wall
-times of the first four come from one ``make formal`` run while the
-machine's load average was about 50 on 8 cores. The CPU times are the user
-times of sby and its solvers from a second run of each proof under
-``/usr/bin/time``, and each proof runs on one core. The ``ring`` and
-``wdrr`` times come from a later ``make formal`` run on a busy machine, and
-their CPU times are the process times that sby reports for that run.
+The seven proofs are unbounded, and ``k`` is the induction length.
+``wdrr_reach`` is a cover run, which passes only when every cover statement
+is reached within its 24 steps. All times come from one ``make formal`` run
+while the machine's load average was 5 to 8 on 8 cores, and the CPU times
+are the process times that sby reports. Each proof runs on one core. Under
+a load average of about 50 an earlier run took 305 s for ``budget``.
 
 ``fifo`` proves that ``sx_fifo`` at a depth of three loses, duplicates and
 reorders nothing and that its count matches its contents. The ordering
@@ -1162,23 +1163,73 @@ tested the sign of the sum, which wraps in 36 bits for a client of weight
 queued jobs. Such a client was left with up to 4.6 maximal jobs of debt
 instead of none. The pay-off now keeps the sum only for a client in debt.
 
-The wait bound is not proved. From the rules, while client ``c`` is
-backlogged and waits, the other client ``o`` is granted only while its
-charges less its refunds since the wait began are below its quantum
-``w_o x 133,543,205``, so ``c`` is served before ``o`` has been charged
-``(w_o + 1) x 133,543,205`` cycles. That is weaker than the requirement of
-one maximal job: at weights 3:1 a weight-1 client can wait for four maximal
-jobs of the other client's work (see the known issues). Before the quantum
-round at a pay-off was added, the count started again whenever ``o`` sat
-out a job end idle while in debt, because the pay-off cleared that debt
-while ``c`` stayed in debt, so a client that did so at every job end and had
-its next job queued for the very next pick held ``c`` off without bound. We
-wrote the bound, with that restart, as a property of the same harness with
-its own induction invariants. Its induction step did not finish within 15
-minutes at induction lengths 2 and 4 with yices, bitwuzla or boolector, so
-it is not part of ``make formal``. The bound, now without the restart, runs
-in every simulation instead, as ``PassedBelowQuantum`` and
-``WaitWithinBound`` in ``sx_search_wdrr``.
+``wdrr_wait`` proves the wait bound of ``sx_search_wdrr``. ``make formal``
+runs it at a reduced size, and ``make formal-full``, which stays outside CI,
+at the full size. From the rules, while client ``c`` is backlogged and waits, the other
+client ``o`` is granted only while its charges less its refunds since the
+wait began are below its quantum ``q_o = w_o x 133,543,205``, so ``c`` is
+served before ``o`` has been charged ``(w_o + 1) x 133,543,205`` cycles. That
+is weaker than the requirement of one maximal job: at weights 3:1 a weight-1
+client can wait for four maximal jobs of the other client's work (see the
+known issues).
+
+The harness runs the ``wdrr`` harness inside it, with its environment, its
+deficit model and its invariants, and passes the size parameters of the
+round robin down to both. At the defaults the parameters are the search
+package's constants, so the RTL is the same as in the product. The sby
+files set the reduced sizes of the table below. The weights are free from 0
+to 255 at every size, so the quanta always run from one to 255 maximal
+jobs.
+
+=================  ===============  ===============  ===============
+parameter          full size        reduced size     ``wdrr_reach``
+=================  ===============  ===============  ===============
+``CostW``          27               6                3
+``PassCostW``      17               4                2
+``DeficitW``       36               15               12
+``MaxJobCost``     133,543,205      50               7
+``JobPrice``       200              4                1
+``RefineSetup``    250              3                1
+``FinePrice``      83,140           20               3
+make target        ``formal-full``  ``formal``       ``formal``
+=================  ===============  ===============  ===============
+
+Client ``c`` waits in every cycle that follows one in which it was
+backlogged and not granted. The harness counts ``o``'s charges less its
+refunds from the first cycle of the wait and clears the count when the wait
+ends, so the charge of a job granted to ``o`` just before the wait is not
+counted, but its refund is. The proof shows that, while ``c`` waits:
+
+* ``o`` is granted only while the count is below ``q_o``.
+* The count stays below ``q_o`` plus one maximal job.
+
+The induction follows the argument in :doc:`search`, and its invariants are
+proved with the rest. No deficit reaches its quantum, because a quantum is
+gained only in debt. While ``c`` waits and was the client served last, the
+count is zero. While ``c`` waits in debt, no quantum round has come since
+the wait began, so ``o``'s deficit and the count add up to less than
+``q_o``. A refund takes at most one maximal job off the count. The two
+properties run at the full size in every simulation as
+``PassedBelowQuantum`` and ``WaitWithinBound`` in ``sx_search_wdrr``, which
+keep the same count.
+
+``wdrr_reach`` runs the same harness in cover mode at the smaller size of
+the table and passes only when every cover statement is reached within 24
+steps. It reaches a grant of ``o`` at a count of ``q_o - 1`` and a count of
+``q_o`` plus one maximal job less one, so neither bound can be lowered for
+the weight that the solver picked. At the size of ``wdrr_wait`` the cover
+run had reached none of its statements after 11 minutes, at step 20.
+
+At the full size the induction step takes longer than ``make formal``
+should wait. ``make formal-full`` runs it with bitwuzla at k=2, where it
+passed in 481 s (457 s of CPU time) under a load average of about 10. With
+yices it had not finished after 28 minutes. At 9-bit costs, a maximal job
+of 500 and 18-bit deficits the proof, run by hand with the harness
+parameters overridden, passed in 226 s on a quiet machine but had not
+finished after 11 minutes under a load average of about 25. ``make formal``
+therefore keeps the 6-bit size, to stay well inside its timeout on a busy
+machine. abc pdr, tried first at 3-bit costs on an earlier form of the
+harness, had settled 28 of its 61 assertions after 20 minutes.
 
 We checked that every proof can fail by planting a fault in a copy of the
 RTL and running the proof on it. Each fault below ended in a failed or
@@ -1205,6 +1256,10 @@ ring       restart request kept through the restart (the old RTL)        counter
 wdrr       idle pay-off keeps a wrapped sum (the old RTL)                induction fails
 wdrr       turn offered first to the client served last                  induction fails
 wdrr       no quantum round at a pay-off (the old rule)                  induction fails
+wdrr_wait  no quantum round at a pay-off (the old rule)                  induction fails
+wdrr_wait  idle client gains its quantum at every pay-off                induction fails
+wdrr_wait  quantum round at a pick for client 0 only                     induction fails
+wdrr_wait  charge at the grant not taken off the deficit                 induction fails
 =========  ============================================================  =================
 
 The budget faults need an enable of about twenty cycles before they show, so
@@ -1213,7 +1268,14 @@ steps found the over-quota enable of the first fault as a real trace at step
 22. The ring faults were run as bounded runs of 16 and 24 steps with the
 same harness, which found traces at steps 11, 8 and 17. The ``wdrr``
 induction is two steps long, which the first cycles after reset already
-fill, so all three of its faults show up in the induction step.
+fill, so all three of its faults show up in the induction step. The
+``wdrr_wait`` faults also break the deficit checks of the ``wdrr`` harness
+inside it, which fail first. Bounded runs of 40 steps with those checks and
+the induction invariants removed found the wait bound itself broken for the
+first three, with ``o`` granted at a count of ``q_o`` or more, at steps 13,
+13 and 14. The fourth leaves both clients uncharged, so neither waits for
+long, and its bounded run found no break of the bound in 40 steps. The
+proof fails on it through the deficit checks.
 
 Gate-level simulation
 ---------------------

@@ -72,6 +72,7 @@ module sx_search
   logic [NumClients-1:0][SearchSlotW-1:0] head_slot;
   srch_job_t [NumClients-1:0] head_job;
   cost_t [NumClients-1:0] head_cost;
+  logic [NumClients-1:0] head_reuse;
   pass_cost_t [NumClients-1:0] head_pass;
   cost_t [NumClients-1:0] pick_cost;
   logic [NumClients-1:0] head_capture;
@@ -129,6 +130,7 @@ module sx_search
       .head_slot_o      (head_slot),
       .head_job_o       (head_job),
       .head_cost_o      (head_cost),
+      .head_reuse_o     (head_reuse),
       .head_pass_o      (head_pass),
       .dispatch_i       (dispatch),
       .dispatch_client_i(dispatch_client),
@@ -148,7 +150,7 @@ module sx_search
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      head_capture[c] = !head_job[c].reuse || !tag_valid_q || tag_client_q != 1'(c);
+      head_capture[c] = !head_reuse[c] || !tag_valid_q || tag_client_q != 1'(c);
       fixed_cost[c]   = CostW'(head_capture[c] ? JobPrice + CapturePrice : JobPrice);
     end
   end
@@ -407,6 +409,9 @@ module sx_search
 
   // Handshakes and invariants
   `SX_ASSERT(DispatchWhenIdle, dispatch |-> state_q == RunIdle)
+  // The queue's head price registers skip a dispatch, so a pick must not
+  // follow one directly
+  `SX_ASSERT(NoPickAfterDispatch, dispatch |=> !dispatch)
   `SX_ASSERT(CoreDoneWhenRunning, core_done |-> state_q == RunCore)
   `SX_ASSERT(FineIdleOutside, state_q == RunIdle |-> !fine_busy)
   `SX_ASSERT(CommandOnlyInHandover, cmd_valid_o |-> state_q == RunHandover)

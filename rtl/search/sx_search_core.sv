@@ -104,6 +104,8 @@ module sx_search_core
   logic [5:0] pass_bin_q;
   logic signed [19:0] phase_offset_q;
   logic signed [23:0] bin_offset_q;
+  logic signed [14:0] bin_low_q;
+  logic signed [14:0] bin_high_q;
   logic [13:0] prime_q;
   logic [IndexW-1:0] total_q;
   logic signed [31:0] point_q;
@@ -353,7 +355,10 @@ module sx_search_core
   // Pass set-up
   // A grid pass covers phases start + (64 block + k) step, and a refinement
   // pass puts the peak on tap 32. The replica starts 63 steps of samples early
-  // so that every tap of the delay line is filled at sample 0.
+  // so that every tap of the delay line is filled at sample 0. The bin offset
+  // is taken as two 7 x 8 products that are added a state later, because the
+  // whole 7 x 16 product left little of the cycle. The frequency follows in
+  // PassPlace, still ahead of the NCO start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_state_q <= PassIdle;
@@ -362,6 +367,8 @@ module sx_search_core
       pass_bin_q <= '0;
       phase_offset_q <= '0;
       bin_offset_q <= '0;
+      bin_low_q <= '0;
+      bin_high_q <= '0;
       prime_q <= '0;
       total_q <= '0;
       point_q <= '0;
@@ -402,7 +409,8 @@ module sx_search_core
           end else begin
             phase_offset_q <= (signed'({9'b0, peak_phase}) - 20'sd32) * signed'({12'b0, job_q.step});
           end
-          bin_offset_q <= 24'(bin_from_middle_q) * signed'({8'b0, job_q.spacing_hz});
+          bin_low_q <= 15'(bin_from_middle_q) * signed'({7'b0, job_q.spacing_hz[7:0]});
+          bin_high_q <= 15'(bin_from_middle_q) * signed'({7'b0, job_q.spacing_hz[15:8]});
           prime_q <= pass_kind_q == KindFine ? '0 : 14'(job_q.step) * 14'(Taps - 1);
           total_q <= pass_kind_q == KindFine ? IndexW'(SnapSamples) :
               (IndexW'(job_q.noncoh_m1) + 1'b1) * IndexW'(MsSamples);
@@ -411,14 +419,18 @@ module sx_search_core
         PassPoint: begin
           if (pass_kind_q == KindFine) begin
             point_q <= code_phase;
-            freq_q  <= doppler;
           end else begin
             point_q <= (32'(job_q.start_phase) + 32'(phase_offset_q)) <<< 8;
-            freq_q  <= (job_q.center_hz + 32'(bin_offset_q)) <<< 8;
           end
+          bin_offset_q <= 24'(bin_low_q) + (24'(bin_high_q) <<< 8);
           pass_state_q <= PassPlace;
         end
         PassPlace: begin
+          if (pass_kind_q == KindFine) begin
+            freq_q <= doppler;
+          end else begin
+            freq_q <= (job_q.center_hz + 32'(bin_offset_q)) <<< 8;
+          end
           // A decimated sample is centred 1.5 raw samples (3/8 of itself) after
           // its first raw sample, so we evaluate the replica there. Phase p then
           // starts the code at raw sample 4 p of the snapshot.

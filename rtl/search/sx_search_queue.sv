@@ -24,6 +24,7 @@ module sx_search_queue
     output logic       [ NumClients-1:0][SearchSlotW-1:0] head_slot_o,
     output srch_job_t  [ NumClients-1:0]                  head_job_o,
     output cost_t      [ NumClients-1:0]                  head_cost_o,
+    output logic       [ NumClients-1:0]                  head_reuse_o,
     output pass_cost_t [ NumClients-1:0]                  head_pass_o,
     input  logic                                          dispatch_i,
     input  logic                                          dispatch_client_i,
@@ -72,6 +73,15 @@ module sx_search_queue
   logic [NumClients-1:0][SearchSlots-1:0] priced_q;
   logic [NumClients-1:0][SearchSlots-1:0] free;
   logic [NumClients-1:0][SearchSlots-1:0] is_head;
+  logic [NumClients-1:0][SearchSlots-1:0] is_second;
+  logic [NumClients-1:0] second_valid;
+  cost_t [NumClients-1:0] second_cost;
+  logic [NumClients-1:0] second_reuse;
+  cost_t [NumClients-1:0] head_cost;
+  cost_t [NumClients-1:0] head_cost_q;
+  cost_t [NumClients-1:0] head_cost_d;
+  logic [NumClients-1:0] head_reuse_q;
+  logic [NumClients-1:0] head_reuse_d;
   logic [SearchSlotW-1:0] free_slot;
   logic free_found;
   logic store;
@@ -94,20 +104,25 @@ module sx_search_queue
     end
   end
 
-  // Oldest priced job of each client. Jobs are priced in submission order, so
-  // an unpriced job is never older than a priced one.
+  // Oldest and second-oldest priced job of each client. Jobs are priced in
+  // submission order, so an unpriced job is never older than a priced one.
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
       head_valid_o[c] = 1'b0;
       head_slot_o[c]  = '0;
+      second_cost[c]  = '0;
+      second_reuse[c] = 1'b0;
       for (int s = 0; s < SearchSlots; s++) begin
-        is_head[c][s] = ready[c][s];
+        logic [SearchSlots-1:0] ahead;
         for (int t = 0; t < SearchSlots; t++) begin
-          if (t != s && ready[c][t] && older_q[c][t][s]) begin
-            is_head[c][s] = 1'b0;
-          end
+          ahead[t] = t != s && ready[c][t] && older_q[c][t][s];
         end
+        is_head[c][s]   = ready[c][s] && ahead == '0;
+        is_second[c][s] = ready[c][s] && ahead != '0 && (ahead & (ahead - 1'b1)) == '0;
+        second_cost[c]  = second_cost[c] | (cost_q[c][s] & {CostW{is_second[c][s]}});
+        second_reuse[c] = second_reuse[c] | (job_q[c][s].reuse & is_second[c][s]);
       end
+      second_valid[c] = is_second[c] != '0;
       for (int s = SearchSlots - 1; s >= 0; s--) begin
         if (is_head[c][s]) begin
           head_valid_o[c] = 1'b1;
@@ -116,7 +131,7 @@ module sx_search_queue
       end
       head_more_o[c] = (ready[c] & (ready[c] - 1'b1)) != '0;
       head_job_o[c]  = job_q[c][head_slot_o[c]];
-      head_cost_o[c] = cost_q[c][head_slot_o[c]];
+      head_cost[c]   = cost_q[c][head_slot_o[c]];
       head_pass_o[c] = pass_q[c][head_slot_o[c]];
     end
   end
@@ -203,6 +218,45 @@ module sx_search_queue
     price6_q <= grid_q + CostW'(finish_q);
     pass6_q <= pass5_q;
   end
+
+  // Head price and reuse flag, registered
+  // The pick adds the job and capture prices to the head's price in the grant
+  // cycle, which leaves no time after the age matrix. So we load these
+  // registers with the values of the next cycle's head, which is the
+  // second-oldest job when the head is cancelled, and the job whose price is
+  // being stored when the client has no priced job. A dispatch is left out,
+  // because no pick follows it before the registers have been reloaded.
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      logic cancel_head;
+
+      cancel_head = accept && req_i.op == SrchCancel && req_i.client == 1'(c) &&
+          head_valid_o[c] && req_i.slot == head_slot_o[c];
+      if (cancel_head && second_valid[c]) begin
+        head_cost_d[c]  = second_cost[c];
+        head_reuse_d[c] = second_reuse[c];
+      end else if (cancel_head || !head_valid_o[c]) begin
+        head_cost_d[c]  = price6_q;
+        head_reuse_d[c] = job_q[c][price_q[PriceStages-1].slot].reuse;
+      end else begin
+        head_cost_d[c]  = head_cost[c];
+        head_reuse_d[c] = head_job_o[c].reuse;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_cost_q  <= '0;
+      head_reuse_q <= '0;
+    end else begin
+      head_cost_q  <= head_cost_d;
+      head_reuse_q <= head_reuse_d;
+    end
+  end
+
+  assign head_cost_o  = head_cost_q;
+  assign head_reuse_o = head_reuse_q;
 
   // Requests, dispatch and release
   always_comb begin
@@ -342,5 +396,29 @@ module sx_search_queue
   `SX_ASSERT_KNOWN(ReadyKnown, req_ready_o)
   `SX_ASSERT_KNOWN(ResponseKnown, rsp_valid_o)
   `SX_ASSERT_KNOWN(QueuedKnown, queued_o)
+
+`ifdef SX_ASSERTIONS_ON
+  // Head registers
+  // They match the head in every cycle but the one after their client's
+  // dispatch.
+  logic [NumClients-1:0] dispatched_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dispatched_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClients; c++) begin
+        dispatched_q[c] <= dispatch_i && dispatch_client_i == 1'(c);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_head
+    `SX_ASSERT(HeadRegistersCurrent,
+               head_valid_o[c] && !dispatched_q[c] |->
+                                     head_cost_o[c] == head_cost[c] &&
+                                     head_reuse_o[c] == head_job_o[c].reuse)
+  end
+`endif
 
 endmodule

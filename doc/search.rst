@@ -126,6 +126,15 @@ stores the price with the job. The job cannot become its client's head before
 then, so for the round robin a job counts as queued six cycles after its
 submit is accepted.
 
+The pick's add of ``J`` and ``C`` starts from registers, because the age
+matrix that finds the head leaves no time for it in the grant cycle. The
+queue loads each client's head price and reuse flag every cycle with those of
+the next cycle's head. That is the second-oldest priced job when the head is
+cancelled, and the job whose price is being stored when the client has no
+priced job. The registers do not follow a dispatch, which is safe because a
+dispatch is never followed by a pick in the next cycle, and they are current
+again one cycle later.
+
 Each client has a signed deficit, zero after reset. The rules are:
 
 * At a pick, the client that was not served last is offered the turn first.

@@ -1,4 +1,4 @@
-// Carry-select adder for the round robin's wide adds. The low block ripples,
+// Carry-select adder for the search engine's wide adds. The low block ripples,
 // and every higher block forms its sum with and without a carry in and takes
 // the one its carry in selects. The two sums are picked by AND-OR rather than
 // a mux, to keep synthesis from merging them back into one adder.

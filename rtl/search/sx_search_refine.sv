@@ -107,6 +107,7 @@ module sx_search_refine
   logic [5:0] half_bins;
   logic signed [6:0] bin_from_middle_q;
   logic [15:0] spacing_q;
+  logic [7:0] step_q;
   logic [31:0] side_early;
   logic [31:0] side_late;
   logic [15:0] axis_step;
@@ -117,10 +118,13 @@ module sx_search_refine
 
   assign half_bins = job_i.bins_m1 >> 1;
   // The peak bin and the job hold still long before RefWindow, so the
-  // difference and the bin spacing are registered ahead of their multiply.
+  // difference, the bin spacing and the phase step are registered ahead of
+  // their multiply. The local step also keeps the job register's fan-out off
+  // the products.
   always_ff @(posedge clk_i) begin
     bin_from_middle_q <= signed'({1'b0, peak_bin_i}) - signed'({1'b0, half_bins});
     spacing_q <= job_i.spacing_hz;
+    step_q <= job_i.step;
   end
 
   // The cell count and the window's bin offsets come from the job alone, so
@@ -279,8 +283,8 @@ module sx_search_refine
 
           // Window and grid point
           RefWindow: begin
-            code_offset_q <= 19'(peak_phase_i) * 19'(job_i.step);
-            code_span_q <= 19'(job_i.phases_m1) * 19'(job_i.step);
+            code_offset_q <= 19'(peak_phase_i) * 19'(step_q);
+            code_span_q <= 19'(job_i.phases_m1) * 19'(step_q);
             bin_offset_q <= 24'(bin_from_middle_q * signed'({1'b0, spacing_q}));
             bin_low_offset_q <= -low_span_q;
             bin_high_offset_q <= high_span_q;

@@ -116,8 +116,18 @@ module sx_search_replica
   // The replica position of sample n is ceil((256 n + 96 - p8) R / 256), so
   // with the offset y = p8 - 96 - 256 n0 the first position is
   // -floor(y R / 256) for y >= 0 and ceil(|y| R / 256) otherwise.
-  assign rounded_low = {1'b0, product[39:8]} + 33'(behind_q && product[7:0] != '0);
-  assign mod_trial   = {remainder_q, whole_q[WholeW-1]} - {1'b0, code_len};
+  // The rounding increment is a carry-select add, because a 33-bit ripple
+  // does not leave the margin.
+  sx_search_add_select #(
+      .Width(33)
+  ) u_round (
+      .a_i    ({1'b0, product[39:8]}),
+      .b_i    ('0),
+      .carry_i(behind_q && product[7:0] != '0),
+      .sum_o  (rounded_low)
+  );
+
+  assign mod_trial = {remainder_q, whole_q[WholeW-1]} - {1'b0, code_len};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

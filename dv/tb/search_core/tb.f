@@ -3,6 +3,7 @@ rtl/common/sx_pkg.sv
 rtl/search/sx_search_pkg.sv
 rtl/search/sx_search_grid_mul.sv
 rtl/search/sx_search_snap.sv
+rtl/search/sx_search_add_select.sv
 rtl/search/sx_search_replica.sv
 rtl/search/sx_search_replica_line.sv
 rtl/search/sx_search_nco.sv

@@ -171,7 +171,7 @@ row of the table below.
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst setup slack before placement at the slow corner, whole block | -67.8 ps (inside `sx_sched`) and +166.6 ps (inside `sx_search`), both below the target, every other unit +286.8 ps or more inside and every path between units +784.5 ps or more | +175 ps | `make synth` |
-| worst setup slack before placement at the slow corner, each unit synthesized alone | +200.8 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc` |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | +255.0 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc`, `make synth SYNTH_UNIT=sx_search` |
 | RTL line and branch coverage, and cover points hit | not yet measured on this release's RTL (98.5% of 2,808 points before the measurement tick and this release's changes) | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job (its wait bound is checked in simulation only) | 6 of 6 proved, unbounded | all proved | `make formal` |
 | planted faults, 76 rows (ingest 10, corr 10, sched 11, port 18, disc 9, loop 9, search 9) | see the CI run below | all killed or proved equivalent, at most two waived | `make mutants` |
@@ -207,7 +207,7 @@ except where a row says otherwise.
 | sx_corr | 125,687 | 16,451 | 16 fakeram7_2048x39 | 352 | +286.1 ps | span rate copy to an 8 x 16 span product |
 | sx_disc | 93,615 | 13,831 | 27 fakeregfile_128x64 | 298 | +345.4 ps | interval's ε setting to its product with the peak envelope (`make synth SYNTH_UNIT=sx_disc` on c34e9f3) |
 | sx_loop | 43,221 | 6,256 | 6 fakeregfile_128x64 | 0 | +283.9 ps | loop multiplier operand to its partial product |
-| sx_search | 132,280 | 19,963 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +200.8 ps | bin offset of a pass set-up to its 7 x 16 product |
+| sx_search | 132,703 | 20,057 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +255.0 ps | coherent Q sum of the grid to the upper half of its square (`make synth SYNTH_UNIT=sx_search` on 7f35a53) |
 | sx_port | 52,568 | 9,649 | 2 fakeregfile_128x64 | 0 | +361.5 ps | response ID to the ring write pointer |
 
 `make pnr PNR_UNIT=sx_ingest` laid out the sample ingest (9,643 cells and its
@@ -328,10 +328,16 @@ shared with other jobs.
   whose RTL did not change. The CORDIC direction and the ε product of
   `sx_disc` gave +192.4 and +212.1 ps in the `make synth-units` run of
   cf13e5e and +376.7 and +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on
-  c34e9f3. `sx_search` meets the margin by only 26 ps (+200.8 ps, a 7 x 16
-  bin offset multiply of the pass set-up), within that scatter. `sx_corr`
-  keeps 32 kept copies of the carrier rate that the report does not count,
-  because synthesis names them after the wires they drive.
+  c34e9f3. In `make synth SYNTH_UNIT=sx_search` the upper 16 x 8 half of
+  the grid's square of a coherent Q sum gave +436.7 ps on 18dfd3c and
+  +255.0 ps on 7f35a53 at the same endpoint, with the grid unchanged
+  between the two, so `sx_search` now meets the margin by 80 ps. The two
+  paths that were the unit's slowest before, the bin offset product of the
+  pass set-up and the queue state to the round robin's spend cost, are now
+  cut by registers. In both runs they lie outside the 1,000 worst endpoints
+  of the report, which reach +503.0 and +505.6 ps. `sx_corr` keeps 32 kept
+  copies of the carrier rate that the report does not count, because
+  synthesis names them after the wires they drive.
 - The whole block misses the 175 ps margin before placement in the `make
   synth` run of this release (341b7ca). Inside `sx_sched` the command owner
   reaches the budget's phase counts at -67.8 ps (16 endpoints, -433.7 ps in
@@ -339,7 +345,9 @@ shared with other jobs.
   block the unit is flattened into the top level, and the path starts with
   a ripple of nine majority cells there. Inside `sx_search` the
   queue state reaches the round robin's spend cost at +166.6 ps (-26.5 ps
-  on the RTL before the carry-select adds). The worst hold slack is -49.8 ps
+  on the RTL before the carry-select adds). The queue now keeps its head's
+  price in a register for that add, and the whole block has not been
+  synthesized again since. The worst hold slack is -49.8 ps
   on ideal clocks, which the layout flow repairs after clock tree synthesis.
   The run's RTL predates two small fixes of this release in `sx_port_axi`
   (a restart request in the cycle of the restart) and `sx_search_wdrr` (the

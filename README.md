@@ -172,8 +172,8 @@ row of the table below.
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst setup slack before placement at the slow corner, whole block | -67.8 ps (inside `sx_sched`) and +166.6 ps (inside `sx_search`), both below the target, every other unit +286.8 ps or more inside and every path between units +784.5 ps or more, on 341b7ca (not yet rerun since the scheduler's timing change) | +175 ps | `make synth` |
-| worst setup slack before placement at the slow corner, each unit synthesized alone | +200.8 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc` |
+| worst setup slack before placement at the slow corner, whole block | -67.8 ps (inside `sx_sched`) and +166.6 ps (inside `sx_search`), both below the target, every other unit +286.8 ps or more inside and every path between units +784.5 ps or more, on 341b7ca (not yet rerun since the scheduler's and the search engine's timing changes) | +175 ps | `make synth` |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | +255.0 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc`, `make synth SYNTH_UNIT=sx_search`, `make synth SYNTH_UNIT=sx_sched` |
 | RTL line and branch coverage, and cover points hit | not yet measured on this release's RTL (98.5% of 2,808 points before the measurement tick and this release's changes) | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job, and its wait bound (while a client waits, the other client's charges stay below its quantum and one maximal job) at 6-bit costs and 15-bit deficits, with both bounds reached in a cover run at 3-bit costs | 7 of 7 proved, unbounded, and 4 of 4 cover statements reached | all proved | `make formal` |
 | search round robin's wait bound at the full size (36-bit deficits, 27-bit costs) | proved, unbounded (k=2), in 481 s | proved | `make formal-full` |
@@ -210,7 +210,7 @@ except where a row says otherwise.
 | sx_corr | 125,687 | 16,451 | 16 fakeram7_2048x39 | 352 | +286.1 ps | span rate copy to an 8 x 16 span product |
 | sx_disc | 93,615 | 13,831 | 27 fakeregfile_128x64 | 298 | +345.4 ps | interval's ε setting to its product with the peak envelope (`make synth SYNTH_UNIT=sx_disc` on c34e9f3) |
 | sx_loop | 43,221 | 6,256 | 6 fakeregfile_128x64 | 0 | +283.9 ps | loop multiplier operand to its partial product |
-| sx_search | 132,280 | 19,963 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +200.8 ps | bin offset of a pass set-up to its 7 x 16 product |
+| sx_search | 132,703 | 20,057 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +255.0 ps | coherent Q sum of the grid to the upper half of its square (`make synth SYNTH_UNIT=sx_search` on 7f35a53) |
 | sx_port | 52,568 | 9,649 | 2 fakeregfile_128x64 | 0 | +361.5 ps | response ID to the ring write pointer |
 
 `make pnr PNR_UNIT=sx_ingest` laid out the sample ingest (9,643 cells and its
@@ -333,11 +333,17 @@ shared with other jobs.
   c34e9f3. In `make synth SYNTH_UNIT=sx_sched` the last posted block
   reached client 0's tick index at +404.0 ps on 9134d12, and on 54dab27,
   which changed only the executor and the budget, that endpoint is not
-  among the 1,000 worst, which end at +1,043.7 ps. `sx_search` meets the
-  margin by only 26 ps (+200.8 ps, a 7 x 16 bin offset multiply of the pass
-  set-up), within that scatter. `sx_corr` keeps 32 kept copies of the
-  carrier rate that the report does not count, because synthesis names them
-  after the wires they drive.
+  among the 1,000 worst, which end at +1,043.7 ps. In
+  `make synth SYNTH_UNIT=sx_search` the upper 16 x 8 half of
+  the grid's square of a coherent Q sum gave +436.7 ps on 18dfd3c and
+  +255.0 ps on 7f35a53 at the same endpoint, with the grid unchanged
+  between the two, so `sx_search` now meets the margin by 80 ps. The two
+  paths that were the unit's slowest before, the bin offset product of the
+  pass set-up and the queue state to the round robin's spend cost, are now
+  cut by registers. In both runs they lie outside the 1,000 worst endpoints
+  of the report, which reach +503.0 and +505.6 ps. `sx_corr` keeps 32 kept
+  copies of the carrier rate that the report does not count, because
+  synthesis names them after the wires they drive.
 - The whole block misses the 175 ps margin before placement in the `make
   synth` run of 341b7ca. Inside `sx_sched` the command owner reached the
   budget's phase counts at -67.8 ps (16 endpoints, -433.7 ps in total), and
@@ -352,8 +358,10 @@ shared with other jobs.
   ffc5d54 the same target gives the phase counts +676.0 ps and the unit
   +625.2 ps (a client's phase counts to its rebalancer's balance compare).
   The whole block has not been rerun on that RTL. Inside
-  `sx_search` the queue state reaches the round robin's spend cost at
-  +166.6 ps (-26.5 ps on the RTL before the carry-select adds). The worst
+  `sx_search` the queue state reached the round robin's spend cost at
+  +166.6 ps (-26.5 ps on the RTL before the carry-select adds). The queue
+  now keeps its head's price in a register for that add, and the whole
+  block has not been synthesized again since. The worst
   hold slack is -49.8 ps on ideal clocks, which the layout flow repairs
   after clock tree synthesis.
   The run's RTL predates two small fixes of this release in `sx_port_axi`

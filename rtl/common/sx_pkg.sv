@@ -110,6 +110,10 @@ package sx_pkg;
     EvtOverrun   = 4'd4
   } event_kind_e;
 
+  // The engine reports an overwritten block at most once per visit
+  // preparation, so two reports are at least this many cycles apart
+  localparam int unsigned OverrunSpacing = 10;
+
   // Ingest events, reported to both clients
   typedef struct packed {
     event_kind_e   kind;

@@ -49,7 +49,10 @@ module sx_corr
     output logic                                        search_req_ready_o,
     input  logic        [ CodeAddrW-1:0]                search_req_addr_i,
     output logic                                        search_rsp_valid_o,
-    output logic        [ CodeWordW-1:0]                search_rsp_rdata_o
+    output logic        [ CodeWordW-1:0]                search_rsp_rdata_o,
+    // Overwritten block report to the client ports
+    output logic                                        overrun_valid_o,
+    output block_t                                      overrun_block_o
 );
 
   localparam int unsigned NumSlots = 2;
@@ -89,6 +92,8 @@ module sx_corr
       .blk_tag_i         (blk_tag_i),
       .blk_void_i        (blk_void_i),
       .fill_block_i      (fill_block_i),
+      .overrun_valid_o   (overrun_valid_o),
+      .overrun_block_o   (overrun_block_o),
       .prep_valid_o      (prep_valid),
       .prep_ready_i      (prep_ready),
       .prep_o            (prep),

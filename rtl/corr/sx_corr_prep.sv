@@ -22,6 +22,9 @@ module sx_corr_prep
     input  logic   [RingBlocks-1:0][BlockTagW-1:0] blk_tag_i,
     input  logic   [RingBlocks-1:0]                blk_void_i,
     input  block_t                                 fill_block_i,
+    // Overwritten block, once per block
+    output logic                                   overrun_valid_o,
+    output block_t                                 overrun_block_o,
     // Prepared visit to the compute side
     output logic                                   prep_valid_o,
     input  logic                                   prep_ready_i,
@@ -127,6 +130,7 @@ module sx_corr_prep
   logic [CodeWordW-1:0] read_rsp_data;
 
   logic readable;
+  logic overrun;
   logic short_start;
   logic [2:0] visit_blocks_q;
   logic [25:0] void_step;
@@ -568,6 +572,66 @@ module sx_corr_prep
 
   assign prep_valid_o = prep_valid_q;
   assign prep_o = prep_q;
+
+  // Overrun report
+  // Every visit of a late round finds its blocks overwritten, so we report
+  // b0 only when it is later than the last block reported. The blocks up to
+  // one ring behind that one count as reported, which covers the b0 of a
+  // decimated group three blocks before it. A slot that still holds b0 as
+  // void means that a gap or restart took the block and the ingest has posted
+  // its own event.
+  localparam int unsigned SlotW = $clog2(RingBlocks);
+
+  block_t oldest_q;
+  logic   overrun_q;
+  logic   overrun_valid_q;
+  logic   reported_q;
+  block_t reported_block_q;
+
+  always_comb begin
+    block_t oldest_behind;
+    block_t since_reported;
+    logic [SlotW-1:0] slot;
+    logic lost_to_gap;
+
+    oldest_behind = fill_block_q - oldest_q;
+    since_reported = reported_block_q - oldest_q;
+    slot = oldest_q[SlotW-1:0];
+    lost_to_gap = blk_void_i[slot] && blk_tag_i[slot] == oldest_q[SlotW+:BlockTagW];
+    overrun = !oldest_behind[BlockW-1] && oldest_behind > block_t'(ReadableBehind) &&
+        !lost_to_gap && (!reported_q || since_reported >= block_t'(RingBlocks));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == PrepInit) begin
+      oldest_q <= short_start ? next_block_q : first_block_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overrun_q <= 1'b0;
+      overrun_valid_q <= 1'b0;
+      reported_q <= 1'b0;
+      reported_block_q <= '0;
+    end else begin
+      if (state_q == PrepCommand) begin
+        overrun_q <= overrun;
+      end
+      overrun_valid_q <= state_q == PrepPhase && !noop_q && overrun_q;
+      if (state_q == PrepPhase && !noop_q && overrun_q) begin
+        reported_q <= 1'b1;
+        reported_block_q <= oldest_q;
+      end
+    end
+  end
+
+  assign overrun_valid_o = overrun_valid_q;
+  assign overrun_block_o = reported_block_q;
+
+  `SX_ASSERT(OverrunOnlyVoid, state_q == PrepPhase && !noop_q && overrun_q |-> !readable_q)
+  `SX_ASSERT(OverrunSpaced, overrun_valid_o |=> (!overrun_valid_o) [* OverrunSpacing - 1])
+  `SX_ASSERT_KNOWN(OverrunValidKnown, overrun_valid_o)
 
   `SX_ASSERT(VisitHeld, visit_valid_i && !visit_ready_o |=> visit_valid_i && $stable(visit_i))
   `SX_ASSERT(PrepHeld, prep_valid_o && !prep_ready_i |=> prep_valid_o && $stable(prep_o))

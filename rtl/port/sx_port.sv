@@ -79,6 +79,8 @@ module sx_port
     input logic          evt_valid_i,
     input ingest_event_t evt_i,
     input sample_index_t count_i,
+    input logic          overrun_valid_i,
+    input block_t        overrun_block_i,
 
     input  logic    trk_rec_valid_i,
     output logic    trk_rec_ready_o,
@@ -378,6 +380,8 @@ module sx_port
       .dump_i      (dump_i),
       .evt_valid_i (evt_valid_i),
       .evt_i       (evt_i),
+      .ovr_valid_i (overrun_valid_i),
+      .ovr_block_i (overrun_block_i),
       .trk_valid_i (trk_rec_valid_i),
       .trk_ready_o (trk_rec_ready_o),
       .trk_i       (trk_rec_i),
@@ -459,7 +463,7 @@ module sx_port
   assign loss_of_lock = trk_take && trk_rec_i.data[RecTypeLsb+:4] == RecEvent &&
       trk_rec_i.data[EventKindLsb+:4] == EventLossOfLock;
 
-  assign event_gap = evt_valid_i &&
+  assign event_gap = overrun_valid_i || evt_valid_i &&
       (evt_i.kind == EvtGap || evt_i.kind == EvtBreak || evt_i.kind == EvtOverrun);
   assign event_restart = evt_valid_i && evt_i.kind == EvtFeRestart;
 

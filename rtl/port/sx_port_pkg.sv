@@ -146,6 +146,7 @@ package sx_port_pkg;
   localparam int unsigned CreditW = $clog2(MaxOutstanding + 1);
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam int unsigned RecordSlots = 16;
+  localparam int unsigned EventEntries = 8;
   localparam logic [ThresholdW-1:0] ThresholdReset = 16'd1;
 
   // RING_CTRL bits

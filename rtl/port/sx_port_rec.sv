@@ -1,11 +1,11 @@
-// Intake of the record paths. Raw dumps and ingest events are formatted here,
-// tracking and search records come whole. Each client queues up to two dumps
-// and one event, so the engine's dumps are taken at visit pace whatever their
-// record count, and one record per client and cycle moves into the client's
-// FIFO in a fixed order. A record that meets a full FIFO, a ring that does not
-// accept records, or a full dump queue or event slot is dropped and counted,
-// and the next record carries the gap flag. Tick records come last and wait
-// for room instead of being dropped.
+// Intake of the record paths. Raw dumps, ingest events and ring overrun
+// reports are formatted here, tracking and search records come whole. Each
+// client queues up to two dumps and eight events, so the engine's dumps are
+// taken at visit pace whatever their record count, and one record per client
+// and cycle moves into the client's FIFO in a fixed order. A record that meets
+// a full FIFO, a ring that does not accept records, or a full dump or event
+// queue is dropped and counted, and the next record carries the gap flag. Tick
+// records come last and wait for room instead of being dropped.
 
 `include "sx_assert.svh"
 
@@ -23,6 +23,8 @@ module sx_port_rec
     input dump_t         dump_i,
     input logic          evt_valid_i,
     input ingest_event_t evt_i,
+    input logic          ovr_valid_i,
+    input block_t        ovr_block_i,
 
     input  logic    trk_valid_i,
     output logic    trk_ready_o,
@@ -122,16 +124,17 @@ module sx_port_rec
   logic [NumClients-1:0][DumpEntries-1:0] dump_two_q;
   logic [NumClients-1:0][DumpEntries-1:0][RecordW-1:0] dump_record_q;
   corr_t [NumClients-1:0][DumpEntries-1:0] dump_arm_q;
-  logic [NumClients-1:0] event_pending_q;
-  logic [NumClients-1:0] event_gap_q;
-  ingest_event_t [NumClients-1:0] event_q;
+  logic [NumClients-1:0] event_waiting;
+  logic [NumClients-1:0][DumpCountW-1:0] event_ahead;
+  logic [NumClients-1:0] event_head_gap;
+  ingest_event_t [NumClients-1:0] event_head;
   logic trk_pending_q;
   logic trk_gap_q;
   record_t trk_q;
   logic srch_pending_q;
   logic srch_gap_q;
   record_t srch_q;
-  logic [NumClients-1:0][DumpCountW-1:0] dumps_ahead_q, dumps_ahead_d;
+  logic [NumClients-1:0][DumpCountW-1:0] dumps_queued;
   logic [NumClients-1:0] load_gap_q, load_gap_d;
   logic [NumClients-1:0] push_gap_q, push_gap_d;
 
@@ -188,16 +191,15 @@ module sx_port_rec
       dump_head_record[c] = dump_record_q[c][dump_head_q[c]];
       dump_head_arm[c] = dump_arm_q[c][dump_head_q[c]];
       dump_head_gap[c] = dump_gap_q[c][dump_head_q[c]] && !dump_part_q[c];
-      leave_dump[c] = fifo_ready[c] && dump_mine[c] &&
-          (!event_pending_q[c] || dumps_ahead_q[c] != '0);
-      leave_event[c] = fifo_ready[c] && event_pending_q[c] && !leave_dump[c];
-      leave_trk[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && trk_pending_q && trk_q.client == c[0];
-      leave_srch[c] = fifo_ready[c] && !event_pending_q[c] && !dump_mine[c] && !leave_trk[c] && srch_pending_q &&
+      leave_dump[c] = fifo_ready[c] && dump_mine[c] && (!event_waiting[c] || event_ahead[c] != '0);
+      leave_event[c] = fifo_ready[c] && event_waiting[c] && !leave_dump[c];
+      leave_trk[c] = fifo_ready[c] && !event_waiting[c] && !dump_mine[c] && trk_pending_q && trk_q.client == c[0];
+      leave_srch[c] = fifo_ready[c] && !event_waiting[c] && !dump_mine[c] && !leave_trk[c] && srch_pending_q &&
           srch_q.client == c[0];
       // A tick record moves only when nothing else of the client waits and
       // the FIFO keeps TickReserve slots free, so at most one tick record is
       // ever ahead of the client's engine records in the FIFO.
-      leave_tick[c] = tick_valid_i[c] && !event_pending_q[c] &&
+      leave_tick[c] = tick_valid_i[c] && !event_waiting[c] &&
           !dump_mine[c] && !(trk_pending_q && trk_q.client == c[0]) &&
           !(srch_pending_q && srch_q.client == c[0]) &&
           (!accept_i[c] || (hold_ready[c] && fifo_taken[c] < TickRoom));
@@ -207,8 +209,8 @@ module sx_port_rec
       push_gap_d[c] = push_drop[c] || (push_gap_q[c] && !fifo_write[c]);
 
       if (leave_event[c]) begin
-        fifo_data[c] = event_record(event_q[c]);
-        slot_gap[c]  = event_gap_q[c];
+        fifo_data[c] = event_record(event_head[c]);
+        slot_gap[c]  = event_head_gap[c];
       end else if (leave_dump[c]) begin
         fifo_data[c] = dump_part_q[c] ? dump_second_record(dump_head_record[c][RawHeaderW-1:0],
                                                            dump_head_arm[c]) : dump_head_record[c];
@@ -251,10 +253,13 @@ module sx_port_rec
   logic [NumClients-1:0] dump_load;
   logic trk_take;
   logic srch_take;
-  logic [NumClients-1:0] event_load;
+  logic [NumClients-1:0] event_take;
   logic [NumClients-1:0] event_drop;
+  logic [NumClients-1:0] overrun_take;
+  logic [NumClients-1:0] overrun_drop;
   logic [NumClients-1:0] dump_drop;
   logic [NumClients-1:0] gap_for_event;
+  logic [NumClients-1:0] gap_for_overrun;
   logic gap_for_dump;
   logic gap_for_trk;
   logic gap_for_srch;
@@ -271,13 +276,16 @@ module sx_port_rec
   assign trk_take  = trk_valid_i && trk_ready_o;
   assign srch_take = srch_valid_i && srch_ready_o;
 
-  // A drop hands its gap to the next record of the client that arrives
+  // A drop hands its gap to the next record of the client that arrives. Of
+  // the records that arrive together, the ingest event comes first, then the
+  // overrun report, then the dump.
   always_comb begin
     load_gap_d = load_gap_q;
-    event_load = '0;
     event_drop = '0;
+    overrun_drop = '0;
     dump_drop = '0;
     gap_for_event = '0;
+    gap_for_overrun = '0;
     gap_for_dump = 1'b0;
     gap_for_trk = 1'b0;
     gap_for_srch = 1'b0;
@@ -288,13 +296,21 @@ module sx_port_rec
         load_gap_d[c]   = 1'b0;
       end
       if (event_in) begin
-        if (!event_pending_q[c] || leave_event[c]) begin
-          event_load[c] = 1'b1;
+        if (event_take[c]) begin
           gap_for_event[c] = load_gap_d[c];
           load_gap_d[c] = 1'b0;
         end else begin
           event_drop[c] = 1'b1;
           load_gap_d[c] = 1'b1;
+        end
+      end
+      if (ovr_valid_i) begin
+        if (overrun_take[c]) begin
+          gap_for_overrun[c] = load_gap_d[c];
+          load_gap_d[c] = 1'b0;
+        end else begin
+          overrun_drop[c] = 1'b1;
+          load_gap_d[c]   = 1'b1;
         end
       end
       if (dump_in && dump_i.client == c[0]) begin
@@ -317,18 +333,33 @@ module sx_port_rec
     end
   end
 
-  // Dumps queued ahead of the waiting event. A dump that arrives with the
-  // event counts as younger, so the event leaves first.
-  always_comb begin
-    for (int c = 0; c < NumClients; c++) begin
-      if (event_load[c]) begin
-        dumps_ahead_d[c] = dump_count_q[c] - DumpCountW'(dump_done[c]);
-      end else if (dump_done[c] && dumps_ahead_q[c] != '0) begin
-        dumps_ahead_d[c] = dumps_ahead_q[c] - 1'b1;
-      end else begin
-        dumps_ahead_d[c] = dumps_ahead_q[c];
-      end
-    end
+  // Event queues. A dump that arrives with an event counts as younger, so
+  // the event leaves first.
+  for (genvar c = 0; c < NumClients; c++) begin : g_event
+    assign dumps_queued[c] = dump_count_q[c] - DumpCountW'(dump_done[c]);
+
+    sx_port_event #(
+        .Entries(EventEntries),
+        .AheadW (DumpCountW)
+    ) u_event (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .ingest_valid_i (event_in),
+        .ingest_i       (evt_i),
+        .ingest_gap_i   (gap_for_event[c]),
+        .ingest_take_o  (event_take[c]),
+        .overrun_valid_i(ovr_valid_i),
+        .overrun_block_i(ovr_block_i),
+        .overrun_gap_i  (gap_for_overrun[c]),
+        .overrun_take_o (overrun_take[c]),
+        .dumps_queued_i (dumps_queued[c]),
+        .dump_done_i    (dump_done[c]),
+        .head_valid_o   (event_waiting[c]),
+        .head_ahead_o   (event_ahead[c]),
+        .head_o         (event_head[c]),
+        .head_gap_o     (event_head_gap[c]),
+        .leave_i        (leave_event[c])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,19 +370,15 @@ module sx_port_rec
       dump_part_q <= '0;
       dump_gap_q <= '0;
       dump_two_q <= '0;
-      event_pending_q <= '0;
-      event_gap_q <= '0;
       trk_pending_q <= 1'b0;
       trk_gap_q <= 1'b0;
       srch_pending_q <= 1'b0;
       srch_gap_q <= 1'b0;
-      dumps_ahead_q <= '0;
       load_gap_q <= '0;
       push_gap_q <= '0;
     end else begin
-      dumps_ahead_q <= dumps_ahead_d;
-      load_gap_q    <= load_gap_d;
-      push_gap_q    <= push_gap_d;
+      load_gap_q <= load_gap_d;
+      push_gap_q <= push_gap_d;
 
       for (int c = 0; c < NumClients; c++) begin
         dump_count_q[c] <= dump_count_q[c] + DumpCountW'(dump_load[c]) - DumpCountW'(dump_done[c]);
@@ -365,13 +392,6 @@ module sx_port_rec
           dump_part_q[c] <= 1'b0;
         end else if (leave_dump[c]) begin
           dump_part_q[c] <= 1'b1;
-        end
-
-        if (event_load[c]) begin
-          event_pending_q[c] <= 1'b1;
-          event_gap_q[c] <= gap_for_event[c];
-        end else if (leave_event[c]) begin
-          event_pending_q[c] <= 1'b0;
         end
       end
 
@@ -399,9 +419,6 @@ module sx_port_rec
             dump_header, dump_i.corr, dump_i.taps_n, dump_i.trk.pilot
         );
         dump_arm_q[c][dump_tail_q[c]] <= dump_i.corr[DataArm];
-      end
-      if (event_load[c]) begin
-        event_q[c] <= evt_i;
       end
     end
     if (trk_take) begin
@@ -446,7 +463,7 @@ module sx_port_rec
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      drop_inc_d[c] = DropIncW'(event_drop[c]) + DropIncW'(dump_drop[c]) +
+      drop_inc_d[c] = DropIncW'(event_drop[c]) + DropIncW'(overrun_drop[c]) + DropIncW'(dump_drop[c]) +
           DropIncW'(dump_drop[c] && dump_pair) +
           DropIncW'(push_drop[c]) + DropIncW'(late_drop_i[c]) + DropIncW'(lost_i[c]);
       drops_sum[c] = {1'b0, drops_q[c]} + (RingPtrW + 1)'(drop_inc_q[c]);
@@ -492,7 +509,7 @@ module sx_port_rec
              (leave_event & leave_dump) == '0 && (leave_trk & leave_srch) == '0)
   for (genvar c = 0; c < NumClients; c++) begin : g_dump_check
     `SX_ASSERT(DumpQueueBounded, dump_count_q[c] <= DumpFull)
-    `SX_ASSERT(EventAfterQueuedDumps, dumps_ahead_q[c] <= dump_count_q[c])
+    `SX_ASSERT(EventAfterQueuedDumps, event_ahead[c] <= dump_count_q[c])
     `SX_ASSERT(PartOnlyOfPair, dump_part_q[c] |-> dump_mine[c] && dump_head_two[c])
     `SX_ASSERT(PairStaysTogether, dump_part_q[c] && fifo_ready[c] |-> leave_dump[c])
     `SX_ASSERT(

@@ -107,6 +107,8 @@ module sx_top
   logic                                           post_valid;
   post_t                                          post;
   logic                                           evt_valid;
+  logic                                           overrun_valid;
+  block_t                                         overrun_block;
   ingest_event_t                                  evt;
   logic                                           snap_valid;
   snap_tap_t                                      snap;
@@ -275,7 +277,9 @@ module sx_top
       .search_req_ready_o(search_req_ready),
       .search_req_addr_i (search_req_addr),
       .search_rsp_valid_o(search_rsp_valid),
-      .search_rsp_rdata_o(search_rsp_rdata)
+      .search_rsp_rdata_o(search_rsp_rdata),
+      .overrun_valid_o   (overrun_valid),
+      .overrun_block_o   (overrun_block)
   );
 
   // Discriminators
@@ -402,6 +406,8 @@ module sx_top
       .dump_i            (dump),
       .evt_valid_i       (evt_valid),
       .evt_i             (evt),
+      .overrun_valid_i   (overrun_valid),
+      .overrun_block_i   (overrun_block),
       .count_i           (sample_count),
       .trk_rec_valid_i   (trk_rec_valid),
       .trk_rec_ready_o   (trk_rec_ready),

@@ -53,6 +53,8 @@ module tb_corr;
   logic search_req_ready;
   logic [CodeAddrW-1:0] search_req_addr;
   logic search_rsp_valid;
+  logic overrun_valid;
+  block_t overrun_block;
   logic [31:0] search_rsp_rdata;
 
   sx_corr dut (
@@ -89,7 +91,9 @@ module tb_corr;
       .search_req_ready_o(search_req_ready),
       .search_req_addr_i(search_req_addr),
       .search_rsp_valid_o(search_rsp_valid),
-      .search_rsp_rdata_o(search_rsp_rdata)
+      .search_rsp_rdata_o(search_rsp_rdata),
+      .overrun_valid_o   (overrun_valid),
+      .overrun_block_o   (overrun_block)
   );
 
   // Ring memories, read data the cycle after the enable

@@ -58,6 +58,8 @@ module tb_corr_prep;
   logic code_rsp_valid;
   logic [CodeWordW-1:0] code_rsp_rdata;
   logic search_req_valid;
+  logic overrun_valid;
+  block_t overrun_block;
   logic search_req_ready;
   logic [CodeAddrW-1:0] search_req_addr;
   logic search_rsp_valid;
@@ -73,6 +75,8 @@ module tb_corr_prep;
       .blk_tag_i         (blk_tag),
       .blk_void_i        (blk_void),
       .fill_block_i      (fill_block),
+      .overrun_valid_o   (overrun_valid),
+      .overrun_block_o   (overrun_block),
       .prep_valid_o      (prep_valid),
       .prep_ready_i      (prep_ready),
       .prep_o            (prep),
@@ -294,9 +298,54 @@ module tb_corr_prep;
     end
   endfunction
 
+  // Overrun reports: b0 of a visit that finds it overwritten, unless the last
+  // report since reset named b0 or a block up to 15 blocks after it
+  bit reported = 1'b0;
+  longint reported_block = 0;
+  int reports_expected = 0;
+  int reports_seen = 0;
+  block_t report_q[$];
+  int cover_report = 0;
+  int cover_report_repeat = 0;
+  int cover_report_void_slot = 0;
+  int cover_late_round = 0;
+  int cover_late_void = 0;
+
+  function automatic void expect_report(tb_expect e);
+    if (!e.overwritten) return;
+    if (reported && ((reported_block - e.oldest) & Mask32) < RingBlocks) begin
+      cover_report_repeat++;
+      return;
+    end
+    reported = 1'b1;
+    reported_block = e.oldest;
+    reports_expected++;
+    e.report = 1'b1;
+    e.report_seq = reports_expected;
+    report_q.push_back(block_t'(e.oldest));
+    cover_report++;
+    if (ring.voided[e.oldest%RingBlocks]) cover_report_void_slot++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && overrun_valid) begin
+      if (report_q.size() == 0) begin
+        fail($sformatf("overrun report %h without an overwritten block", overrun_block));
+      end else begin
+        block_t want;
+        want = report_q.pop_front();
+        reports_seen++;
+        if (overrun_block !== want) begin
+          fail($sformatf("overrun report block %h, expected %h", overrun_block, want));
+        end
+      end
+    end
+  end
+
   function automatic void on_accept(visit_t v);
     tb_expect e;
     e = prepare(v, ring, mem, part);
+    expect_report(e);
     e.cross_check = cross_check_on;
     if (cross_check_on) cross_check(v, e);
     cover_visit(v, e);
@@ -407,6 +456,9 @@ module tb_corr_prep;
                  ));
           end
           visits_checked++;
+          if (e.report && reports_seen < e.report_seq) begin
+            fail($sformatf("no overrun report for block %0h", e.oldest));
+          end
           if (ready_mode == ReadyAlways && measure_latency) begin
             int latency;
             latency = int'(cycle - accepted);
@@ -572,6 +624,9 @@ module tb_corr_prep;
     expect_q.delete();
     accept_cycle_q.delete();
     send_q.delete();
+    report_q.delete();
+    reported = 1'b0;
+    reports_seen = reports_expected;
     for (int j = 0; j < visits_after; j++) send_q.push_back(random_visit(ring, part));
     repeat ($urandom_range(4, 1)) @(posedge clk);
     #($urandom_range(2 * HalfPeriod - 2, 1));
@@ -611,6 +666,41 @@ module tb_corr_prep;
     host_mode = HostIdle;
     search_on = 1'b0;
     wait_drained();
+  endtask
+
+  // Late rounds: the engine reaches blocks that the ring has passed, with a
+  // full-rate channel and a decimated group in each round, so the group's b0
+  // lies three blocks before the block already reported. The round at 15
+  // blocks behind may find its slot still holding the block as void.
+  task automatic run_late_rounds();
+    longint fill;
+    ring.build(pick_fill(1'b0));
+    fill = ring.fill;
+    if (chance(50)) begin
+      ring.voided[(fill-15)%RingBlocks] = 1'b1;
+      cover_late_void++;
+    end
+    blk_tag = ring.tag;
+    blk_void = ring.voided;
+    fill_block = block_t'(ring.fill);
+    ready_mode = ReadyAlways;
+    visit_gap_percent = 0;
+    for (int r = 0; r < 6; r++) begin
+      for (int k = 0; k < 4; k++) begin
+        visit_t v;
+        int m;
+        v = random_visit(ring, part);
+        v.init = 1'b0;
+        v.short_group = 1'b0;
+        v.cfg.decim = k % 2 == 1;
+        m = v.cfg.decim ? 4 : 1;
+        v.block = block_t'(fill - 18 + r);
+        v.nco.next_block = block_t'(fill - 18 + r - (m - 1));
+        send_q.push_back(v);
+      end
+    end
+    wait_drained();
+    cover_late_round++;
   endtask
 
   // Worst case for latency and rate: a span, wrap in both windows, three
@@ -717,6 +807,7 @@ module tb_corr_prep;
         wait_drained();
       end
       run_batch(index);
+      if (index % 100 == 30) run_late_rounds();
     end
     part.code_split = (CodeAddrW + 1)'(16384);
     engine.part = part;
@@ -759,6 +850,13 @@ module tb_corr_prep;
     require("decimated visits", cover_decim, 100);
     require("block numbers at the wrap", cover_block_wrap, 5);
     require("oldest readable block", cover_ring_edge, 10);
+    require("overrun reports", cover_report, 20);
+    require("overwritten blocks already reported", cover_report_repeat, 20);
+    require("reports of a slot void later", cover_report_void_slot, 3);
+    require("late rounds", cover_late_round, 10);
+    require("late rounds with a void slot", cover_late_void, 2);
+    $display("  %-28s %0d", "overrun reports checked", reports_seen);
+    if (reports_seen != reports_expected) fail("overrun reports missing");
     require("throughput takes", consumer_takes, 200);
     $display("  %-28s %0d", "throughput waits", consumer_waits);
     if (consumer_waits != 0) fail("the compute side waited for a preparation");

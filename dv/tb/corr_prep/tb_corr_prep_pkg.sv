@@ -47,6 +47,10 @@ package tb_corr_prep_pkg;
     bit slewed;
     longint void_crossed;
     int short_blocks;
+    bit overwritten;
+    longint oldest;
+    bit report;
+    int report_seq;
   endclass
 
   // Carrier phase step per channel sample
@@ -168,6 +172,18 @@ package tb_corr_prep_pkg;
     if (ahead < 0) begin
       e.p.mode = VisitNoop;
     end else begin
+      // Overwritten: b0 more than ReadableBehind blocks behind the block being
+      // written, unless its slot still holds it as a void block
+      begin
+        longint behind0;
+        int slot0;
+        behind0 = (ring.fill - b0) & Mask32;
+        slot0 = int'(b0 % RingBlocks);
+        e.oldest = b0;
+        e.overwritten = behind0 > ReadableBehind && behind0 < Block32 / 2 &&
+            !(ring.voided[slot0] && ring.tag[slot0] == BlockTagW'(b0 >> 4));
+      end
+
       // Void check
       all_readable = 1'b1;
       for (int j = 0; j < blocks; j++) begin

@@ -11,6 +11,7 @@ rtl/port/sx_port_lite.sv
 rtl/port/sx_port_regs.sv
 rtl/common/sx_ram_1r1w.sv
 rtl/port/sx_port_fifo.sv
+rtl/port/sx_port_event.sv
 rtl/port/sx_port_rec.sv
 rtl/port/sx_port_axi.sv
 rtl/port/sx_port_arb.sv

@@ -118,6 +118,8 @@ module tb_port;
   logic evt_valid = 1'b0;
   ingest_event_t evt = '0;
   logic [39:0] count = '0;
+  logic overrun_valid = 1'b0;
+  block_t overrun_block = '0;
 
   logic trk_rec_valid = 1'b0;
   logic trk_rec_ready;
@@ -206,6 +208,8 @@ module tb_port;
       .evt_valid_i       (evt_valid),
       .evt_i             (evt),
       .count_i           (count),
+      .overrun_valid_i   (overrun_valid),
+      .overrun_block_i   (overrun_block),
       .trk_rec_valid_i   (trk_rec_valid),
       .trk_rec_ready_o   (trk_rec_ready),
       .trk_rec_i         (trk_rec),
@@ -1957,6 +1961,7 @@ module tb_port;
   `include "tb_port_tick.svh"
   `include "tb_port_lost.svh"
   `include "tb_port_pace.svh"
+  `include "tb_port_overrun.svh"
 
   // Test
 
@@ -2033,6 +2038,7 @@ module tb_port;
       join
       tick_traffic_phase();
       lost_interval_phase();
+      overrun_phase();
       if (round == 0) begin
         reset_in_traffic();
       end
@@ -2044,6 +2050,9 @@ module tb_port;
       string
       required[] = '{
           "reset_quiet",
+          "overrun event",
+          "overrun with ingest event",
+          "overrun burst",
           "command",
           "code_access",
           "burst_shape",

@@ -669,8 +669,9 @@ bits        field
 511:480     code rate
 ==========  ====================================================================
 
-Event (type 5). Kinds 1 to 4 come from the ingest and go to both clients.
-Kind 5 comes from the loop engine and goes to the channel's owner.
+Event (type 5). Kinds 1 to 3 come from the ingest and kind 4 from the
+engine, and all four go to both clients. Kind 5 comes from the loop engine
+and goes to the channel's owner.
 
 ==========  ==================================================================
 bits        field
@@ -683,21 +684,29 @@ bits        field
 22:19       generation (kind 5, zero otherwise)
 63:32       count of missing samples (kind 1 and 3), intervals out of lock
             (kind 5), zero otherwise
-103:64      sample index at which the event took effect, or when the loss of
-            lock was reported
+103:64      sample index at which the event took effect, the first sample of
+            the overwritten block (kind 4), or when the loss of lock was
+            reported
 ==========  ==================================================================
+
+A ring overrun event (kind 4) names a block that the engine reached after the
+ring had overwritten it, and the block is treated as void, as for a gap.
+:doc:`engine` says which visits report a block (step 5 of a visit). For
+example, a visit of block 985 prepared while block 1000 is being filled
+reports sample index 985 x 256 = 252,160, with a zero count.
 
 Record intake
 ^^^^^^^^^^^^^
 
-Records come from five sources: ingest events (to both clients), raw dumps,
-tracking and loss-of-lock records of the loop engine, search results and tick
-records. Each client has a dump queue of two dumps and an event slot of one
-event. The loop and search engines each have a one-record slot and hand over
-whole records with a valid and ready handshake (``trk_rec_*`` and
-``srch_rec_*`` of ``sx_port``). They leave bit 4 zero and name the client in
-``record_t.client``. Their ready is high while their slot is empty, so it
-never waits for the bus. It is low in core reset and rises one cycle after it.
+Records come from five sources: ingest events and ring overrun reports of the
+engine (to both clients), raw dumps, tracking and loss-of-lock records of the
+loop engine, search results and tick records. Each client has a dump queue of
+two dumps and an event queue of eight events. The loop and search engines each
+have a one-record slot and hand over whole records with a valid and ready
+handshake (``trk_rec_*`` and ``srch_rec_*`` of ``sx_port``). They leave bit 4
+zero and name the client in ``record_t.client``. Their ready is high while
+their slot is empty, so it never waits for the bus. It is low in core reset
+and rises one cycle after it.
 
 The engine sends at most one dump per visit and never waits. Back to back, a
 full-rate or decimated visit ends 34 cycles after the one before it, and a
@@ -710,15 +719,16 @@ queue of its own client, so one client's dumps never take room from the
 other's.
 
 A dump of a pilot channel at ``N = 4`` with TRACK[8] set makes two records,
-and every other dump with TRACK[8] set one. The queue formats a dump's records when it
-arrives. In every cycle at most one record of each client moves into the
-client's record FIFO. Events and dumps move in the order they arrived, the
+and every other dump with TRACK[8] set one. The queue formats a dump's records
+when it arrives. In every cycle at most one record of each client moves into
+the client's record FIFO. Events and dumps move in the order they arrived, the
 event first when both came in one cycle, and the second record of a dump
-follows its first with nothing in between. A tracking record moves when no
-event or dump of the client is waiting, and a search record when no tracking
-record moves either. Records of one source therefore keep their order, and a
-tracking or search record can be overtaken by dumps and events that arrive
-while it waits.
+follows its first with nothing in between. An ingest event and an overrun
+report that arrive in one cycle both enter the event queue, the ingest event
+first. A tracking record moves when no event or dump of the client is waiting,
+and a search record when no tracking record moves either. Records of one
+source therefore keep their order, and a tracking or search record can be
+overtaken by dumps and events that arrive while it waits.
 
 The FIFO takes one record every eight cycles. Say a client's dump arrives in
 cycle 0 while its FIFO has just begun to store another record and an older
@@ -729,6 +739,23 @@ the engine's pace a client's queue never holds two dumps when a third arrives,
 and no dump is lost at intake. A dump that finds its client's queue holding two
 dumps is dropped. Tracking and search records wait at most about 40 cycles
 behind the dumps and events of one visit.
+
+An ingest event enters the event queue only while no other ingest event of
+the client waits there, so the ingest never holds more than one entry.
+Overrun reports come at least 10 cycles apart. In the worst case a report
+arrives as the FIFO begins to store a record, behind two dumps of two records
+and an ingest event, and moves 48 cycles later. By then the reports of cycles
+0, 10, 20, 30 and 40 and the ingest event fill six entries. From then on the
+FIFO takes an event every eight cycles while reports come every ten, so the
+queue shrinks, and a new ingest event taken as soon as the previous one
+leaves holds it at six at most. Dumps that arrive during a burst of reports
+come from computed visits, which hold the engine for 34 cycles each, so they
+slow the reports more than they add to the queue. Eight entries therefore
+hold every report with two to spare, and ``sx_port_event`` asserts that a
+report never finds the queue full. The dump budget above counts one event
+ahead of the dumps. A burst of overrun reports, which only a late engine
+brings, can hold dumps back further, and a dump that then finds its queue
+full is dropped and counted.
 
 Tick records come from a builder that keeps one batch in service per client.
 It reads the channels of each batch from the tick latch store one by one,
@@ -746,10 +773,11 @@ the manager (see `Rings`_).
 
 The FIFO of each client holds 16 records in a register-file macro. A record
 that moves while the FIFO is full, or while the ring is disabled or halted, is
-dropped. A dump that finds its client's queue full and an event that finds its
-slot occupied are dropped as well, and a dump of two records dropped at the
-queue counts twice. Every drop is counted in RING_DROPS and raises cause 2, and the
-next record of the client carries the gap flag.
+dropped. A dump that finds its client's queue full, an ingest event that finds
+another ingest event of the client waiting, and an overrun report that finds
+the event queue full are dropped as well, and a dump of two records dropped at
+the queue counts twice. Every drop is counted in RING_DROPS and raises cause
+2, and the next record of the client carries the gap flag.
 
 Rings
 ^^^^^

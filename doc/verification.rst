@@ -84,7 +84,10 @@ bench             scope
                   rings and the host, and checks every writeback, dump and tick
                   latch against the model
 ``corr_prep``     the engine's preparation stage (span advance, commands, short
-                  visits, windows)
+                  visits, windows), and the ring overrun report of every
+                  overwritten block, in random visits and in late rounds of
+                  full-rate and decimated visits, against the once-per-block
+                  rule
 ``sched``         ``sx_sched``; the bench plays the engine and checks admission,
                   rounds, pending bits, control-word ownership, generations, moves
                   with their short visits, read-modify-writes, and the tick
@@ -102,7 +105,11 @@ bench             scope
                   discriminator's strobes, with the count preset near its limit
                   for the saturation; two-record pilot dumps of both clients at
                   the engine's tightest spacing (10 cycles after a visit) with
-                  500-cycle write responses, every record checked in order
+                  500-cycle write responses, every record checked in order;
+                  ring overrun reports alone, up to three cycles from an
+                  ingest event, and 12 of them 10 cycles apart behind two
+                  pilot dumps, every event record checked in order at both
+                  clients with cause 3 and ``irq_o``
 ``regs_header``   every constant of ``sw/include/sx_regs.h`` against the RTL
                   packages, through DPI-C
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
@@ -655,7 +662,15 @@ the order-queue slot that lets the next burst be taken while the current one
 is fetched, the engine-before-tick class mask, the RING_CTRL idle bit and the
 tick record's wait behind a pending event. M66 sits among the last lines of
 ``sx_port_axi.sv``, where assertions get added, so the runner finds it by its
-unique text once the line moves.
+unique text once the line moves. M67 reads the event queue's valid flag
+(``event_waiting``), which replaced the pending bit of the single event slot,
+so its old and new text were renamed with the signal.
+
+The ring overrun report has five more rows written by hand (M84 to M88) in
+the same way. They cover the test for a void slot that still holds ``b0``
+and the report strobe of the preparation, the slot of the second event that
+enters an event queue in one cycle, the rule of one waiting ingest event,
+and cause 3 for a report.
 
 The ingest, corr, sched and port rows of this release gave the results
 below. The ingest rows were run with ``python3 dv/mutants/mutants.py run
@@ -663,16 +678,20 @@ ingest -j 2``, as ``make mutants`` runs them. For the other three units the
 scratch builds were too slow on the loaded machine, so we ran one row of
 each bench the same way and every other row with the script's own steps and
 checks, but starting from a copy of that first build. Only the C++ files whose
-generated text had changed were then compiled again.
+generated text had changed were then compiled again. M67 and M84 to M88 were
+run later, one row at a time, through the runner's own ``run_one`` of
+``mutants.py`` from scratch copies, with most objects from the compiler cache.
+M84 and M85 were killed by ``corr_prep_unit``, and M67 and M86 to M88 by
+``port_unit``.
 
 ======  ====  ======  =================  =======  ======================
 unit    rows  killed  proved equivalent  waived   not run yet
 ======  ====  ======  =================  =======  ======================
 ingest  10    9       1 (M03)            0        0
-corr    10    7       1 (M06)            0        2 (M09, M10)
+corr    12    9       1 (M06)            0        2 (M09, M10)
 sched   11    6       0                  1 (M17)  4 (M29, M34, M35, M36)
-port    18    14      1 (M62)            0        3 (M12, M14, M67)
-total   49    36      3                  1        9
+port    21    18      1 (M62)            0        2 (M12, M14)
+total   54    42      3                  1        8
 ======  ====  ======  =================  =======  ======================
 
 The times are wall-clock times of a build and a run, taken while the

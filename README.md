@@ -77,14 +77,14 @@ carrier state at one sample index.
   or closed-loop channels through the normal admission path.
 - Client ports: two AXI4-Lite maps with partition-relative channels, code
   memory and search queue, the partition lock, SLVERR on invalid accesses,
-  interrupt causes for records, ring errors, ingest events, admission, search
-  results, loss of lock and lost intervals, a LOST_INTERVALS counter per
-  client, a record intake that queues two dumps per client at the engine's
-  pace, and a 64-bit AXI4 manager with 40 bursts outstanding per client,
-  bursts every eight cycles with the next address sent during the current
-  beats, engine-side records ahead of tick records, in-order ring commits,
-  halt on error, a ring-idle status bit and a weighted share of the bursts
-  within each class.
+  interrupt causes for records, ring errors, ingest events and ring overruns,
+  admission, search results, loss of lock and lost intervals, a LOST_INTERVALS
+  counter per client, a record intake that queues two dumps and eight events
+  per client at the engine's pace, and a 64-bit AXI4 manager with 40 bursts
+  outstanding per client, bursts every eight cycles with the next address sent
+  during the current beats, engine-side records ahead of tick records,
+  in-order ring commits, halt on error, a ring-idle status bit and a weighted
+  share of the bursts within each class.
 - Measurement tick: a start sample index and a period of at least 1 ms per
   client, issued when the tick's block is next to be posted, a wait mask of
   the client's enabled channels frozen there, one latch per channel in a
@@ -174,7 +174,7 @@ row of the table below.
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +200.8 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc` |
 | RTL line and branch coverage, and cover points hit | not yet measured on this release's RTL (98.5% of 2,808 points before the measurement tick and this release's changes) | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job (its wait bound is checked in simulation only) | 6 of 6 proved, unbounded | all proved | `make formal` |
-| planted faults, 76 rows (ingest 10, corr 10, sched 11, port 18, disc 9, loop 9, search 9) | see the CI run below | all killed or proved equivalent, at most two waived | `make mutants` |
+| planted faults, 81 rows (ingest 10, corr 12, sched 11, port 21, disc 9, loop 9, search 9) | see the CI run below | all killed or proved equivalent, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 | two-client top-level test and a reset from X on the synthesized whole block | 2 of 2 pass (12 dumps of both clients compared with the model, every control output known from reset on) | all pass | `make gls-top` |
 
@@ -306,12 +306,6 @@ shared with other jobs.
   code error of `sys_code_error_boc` barely moves off its start, which fits
   that dead zone, and both code-error runs end 12 ms after pull-in, before
   the code loop has settled.
-- A block that the ring overwrote before the engine read it is treated as
-  void, as specified, but the kind-4 event (ring overrun) that
-  `doc/interface.rst` specifies for both clients is not posted, so software
-  sees only the void epoch. A change that posts it passed the engine's unit
-  bench but dropped up to half of the reports that met an ingest event
-  within a cycle in the port bench, and was not merged.
 - The hand-over writes secondary index 0 and carrier phase 0, because the
   search estimates neither.
 - The admission proof names only channels 0 to 3 in its commands, the other

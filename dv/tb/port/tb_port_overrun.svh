@@ -9,7 +9,7 @@ localparam int unsigned OverrunPairGap = 40;
 function automatic ingest_event_t overrun_event(block_t block);
   ingest_event_t e;
   e = '0;
-  e.kind  = EvtOverrun;
+  e.kind = EvtOverrun;
   e.index = {block, 8'h00};
   return e;
 endfunction
@@ -108,7 +108,7 @@ task automatic overrun_phase();
     clear_engine_causes(c);
     read_reg(c, OffRingDrops, drops_base[c]);
     drops_before[c] = drops_base[c];
-    halts_seen[c] = 0;
+    halts_seen[c]   = 0;
   end
   event_gap_seen = 1'b0;
   event_restart_seen = 1'b0;
@@ -165,8 +165,8 @@ task automatic overrun_phase();
   for (int c = 0; c < 2; c++) begin
     read_reg(c, OffRingDrops, drops_after[c]);
     expect_equal("overrun next to events: no drop", 64'(drops_after[c]), 64'(drops_before[c]));
-    expect_equal("overrun next to events: every record read",
-                 64'(expected_record[c].size()), 64'(0));
+    expect_equal("overrun next to events: every record read", 64'(expected_record[c].size()),
+                 64'(0));
   end
   pass("overrun with ingest event");
 

@@ -7,6 +7,7 @@ interface sx_tb_ctl_if;
   logic    core_run;
   logic    hold_intake;
   longint  core_cycles;
+  int      fe_period_ps;
   logic [1:0] irq;
   // Correlation shapes whose closed-loop channel passed its tracking checks
   logic [3:0] shape_tracked = '0;

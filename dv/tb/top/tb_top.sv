@@ -15,9 +15,12 @@ module tb_top;
     end
   end
 
+  // A test can run the front end faster than the specified sample rate
   initial begin
+    ctl.fe_period_ps = FePeriodPs;
+    void'($value$plusargs("fe_period_ps=%d", ctl.fe_period_ps));
     ctl.fe_clk = 1'b0;
-    forever #(FePeriodPs / 2) ctl.fe_clk = ~ctl.fe_clk;
+    forever #(ctl.fe_period_ps / 2) ctl.fe_clk = ~ctl.fe_clk;
   end
 
   // Both resets fall shortly after time zero, so every asynchronous reset

@@ -23,4 +23,5 @@ package sx_tb_pkg;
   `include "sx_tb_tests_release.svh"
   `include "sx_tb_tests_load.svh"
   `include "sx_tb_tests_rec.svh"
+  `include "sx_tb_tests_overrun.svh"
 endpackage

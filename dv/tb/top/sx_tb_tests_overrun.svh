@@ -2,13 +2,14 @@
 
 // The specification's engine is never late enough to meet an overwritten
 // block while the scheduler's four posts hold, so a block is overwritten
-// before its visit only when a gap moves the ring past a round in progress.
-// Each client holds 47 full-rate channels whose epochs all end in one block.
-// We stop the core clock in the block after that, twice, for longer than
-// the ring, which gives a gap event and then a ring-overrun event for the
-// block of the round in progress. Before that the front end runs at
-// +fast_period_ps for a few blocks, which makes the engine late by up to
-// three rounds without any overrun.
+// before its visit only when a gap moves the ring on under a round in
+// progress. Each client holds 47 full-rate channels whose epochs all end in
+// one block. We stop the core clock in the block after that, twice, until
+// the gap reaches 13 blocks further on, so the ingest starts the 15th block
+// after it while its round still runs. Each stall gives a gap event and,
+// several hundred cycles later, a ring-overrun event. Before that the front
+// end runs at +fast_period_ps for a few blocks, which makes the engine late
+// by up to three rounds without any overrun.
 class sx_tb_test_ring_overrun extends sx_tb_test_sys;
   int full_count[2] = '{47, 47};
   int decim_count[2] = '{0, 0};
@@ -16,12 +17,13 @@ class sx_tb_test_ring_overrun extends sx_tb_test_sys;
   real code_phase = 211.0;
   int fast_period_ps = 7200;
   int fast_blocks = 4;
-  int stall_samples = 6000;
-  int stall_offset[2] = '{64, 180};
+  int stall_offset[2] = '{16, 32};
+  int restart_offset[2] = '{100, 150};
 
   // Blocks delivered at the fast rate, and per stall the block of the round
-  // in progress, the core cycle of the stop and the visits possible before
-  // the gap lands
+  // in progress, the core cycles of the stop and the restart, and the visits
+  // that may have read the block before the ingest started the 15th block
+  // after it
   longint fast_first_block;
   longint fast_end_block;
   longint overrun_block[2];
@@ -146,44 +148,44 @@ class sx_tb_test_ring_overrun extends sx_tb_test_sys;
   endfunction
 
   // Stops the core clock in the block after the one in which every epoch
-  // ends, at a set offset. The round of that earlier block is then in
-  // progress, because 94 visits take at least 3,196 cycles.
+  // ends, for long enough that the gap lands in the 14th block after that
+  // one. Its round is then in progress, because 94 visits take at least
+  // 3,196 cycles, and the ring still holds the block. A few hundred
+  // samples later the ingest starts the 15th block, and the visits left
+  // find the block overwritten.
   task stall(int k);
     sx_tb_chan first = chans[0];
-    longint epoch = epoch_at(first, BlockSamples * (env.fe.block_now() + 2));
+    longint epoch = epoch_at(first, longint'(BlockSamples) * (env.fe.block_now() + 2));
     longint end_index;
     longint stop_index;
     longint restart_index;
-    longint post_cycle;
     forever begin
       end_index = epoch_last(first, epoch);
-      if (end_index % BlockSamples >= 16 && end_index % BlockSamples < 240) break;
+      if (end_index % longint'(BlockSamples) >= 16 && end_index % longint'(BlockSamples) < 240)
+        break;
       epoch++;
     end
-    overrun_block[k] = end_index / BlockSamples;
-    env.fe.wait_index(BlockSamples * (overrun_block[k] + 1) + stall_offset[k]);
+    overrun_block[k] = end_index / longint'(BlockSamples);
+    env.fe.wait_index(longint'(BlockSamples) * (overrun_block[k] + 1) + stall_offset[k]);
     stop_index = env.fe.index_now();
     stall_cycle[k] = vifs.ctl.core_cycles;
-    post_cycle = presented_at(BlockSamples * (overrun_block[k] + 1) - 1);
-
-    // The gap lands once the 16 waiting samples and the gap entry have gone
-    // through, 4 cycles each plus 3 of hold and the crossing. A visit's
-    // block is checked in its preparation, up to one visit ahead.
-    visits_before_max[k] = int'((stall_cycle[k] - post_cycle + 100) / 34) + 2;
-    visits_before_min[k] = int'((stall_cycle[k] - post_cycle - 14 * PostLag - 7) / 36);
     in_stall = 1'b1;
-    env.stop_core_clock(stall_samples);
+    env.stop_core_clock(
+        longint'(BlockSamples) * (overrun_block[k] + longint'(RingBlocks) - 2) + restart_offset[k] - stop_index);
     resume_cycle[k] = vifs.ctl.core_cycles;
     restart_index   = env.fe.index_now();
     env.expect_gap_between(stop_index, stop_index + 48, restart_index, restart_index + 48);
+    sx_tb_log::check("bench gap placement",
+                     (restart_index + 48) / longint'(BlockSamples) ==
+                     overrun_block[k] + longint'(RingBlocks) - 2,
+                     $sformatf(
+                     "gap may end past block %0d", overrun_block[k] + longint'(RingBlocks) - 2));
     sx_tb_log::info($sformatf(
-                    "epochs end at sample %0d; core clock held from sample %0d to %0d, %0d to %0d visits of round %0d before the gap",
+                    "epochs end at sample %0d in block %0d; core clock held from sample %0d to %0d",
                     end_index,
+                    overrun_block[k],
                     stop_index,
-                    restart_index,
-                    visits_before_min[k],
-                    visits_before_max[k],
-                    overrun_block[k]
+                    restart_index
                     ));
     repeat (500) @(posedge vifs.ctl.clk);
     in_stall = 1'b0;
@@ -293,7 +295,7 @@ class sx_tb_test_ring_overrun extends sx_tb_test_sys;
     $display("  events %0d per client, overrun blocks %0d and %0d", events[0].size(),
              overrun_block[0], overrun_block[1]);
     $display(
-        "  channels that lost the overrun block %0d and %0d, visits before the gap %0d to %0d and %0d to %0d",
+        "  channels that lost the overrun block %0d and %0d, visits before the overwrite %0d to %0d and %0d to %0d",
         lost_count[0], lost_count[1], visits_before_min[0], visits_before_max[0],
         visits_before_min[1], visits_before_max[1]);
     $display(
@@ -390,12 +392,15 @@ class sx_tb_test_ring_overrun extends sx_tb_test_sys;
                          k,
                          overrun_at[k]
                          ));
-        sx_tb_log::check("overrun landed after the stall", rec.landed_cycle > resume_cycle[k],
-                         $sformatf(
-                         "client %0d ring-overrun event landed in cycle %0d, core clock back in cycle %0d",
+        sx_tb_log::check("overrun landed after the overwrite", rec.landed_cycle > overwrite_cycle(k
+                         ), $sformatf(
+                         "client %0d ring-overrun event landed in cycle %0d, block %0d began in cycle %0d",
                          c,
                          rec.landed_cycle,
-                         resume_cycle[k]
+                         overrun_block[k] + longint'(RingBlocks) - 1,
+                         overwrite_cycle(
+                             k
+                         )
                          ));
       end
     end
@@ -409,22 +414,55 @@ class sx_tb_test_ring_overrun extends sx_tb_test_sys;
     end
   endfunction
 
-  // Core cycle by which every event of a stall has landed in a client's
-  // ring: those after the stop and before the next stop
-  function longint landed_by(int client, int stall_number);
-    longint last = -1;
-    foreach (events[client][k]) begin
-      longint landed = events[client][k].landed_cycle;
-      if (landed < stall_cycle[stall_number]) continue;
-      if (stall_number == 0 && landed >= stall_cycle[1]) continue;
-      if (landed > last) last = landed;
-    end
-    return last;
+  // Core cycle at which the front end presented the last sample before the
+  // 15th block after the overrun block, from which that block counts as
+  // overwritten
+  function longint overwrite_cycle(int stall_number);
+    return presented_at(
+        longint'(BlockSamples) * (overrun_block[stall_number] + longint'(RingBlocks) - 1) - 1);
   endfunction
 
-  // The gap and the overrun of one stall both set cause 3, a few cycles
-  // apart, so a stall is checked as a whole. The cause must show between
-  // the stop and the landing of the events, irq_o[1] never rises, irq_o[0]
+  // Landing cycle of a client's event of one kind after a stall, or -1
+  function longint landed(int client, int stall_number, event_kind_e kind);
+    foreach (events[client][k]) begin
+      if (events[client][k].event_kind() != kind) continue;
+      if (events[client][k].landed_cycle < stall_cycle[stall_number]) continue;
+      if (stall_number == 0 && events[client][k].landed_cycle >= stall_cycle[1]) continue;
+      return events[client][k].landed_cycle;
+    end
+    return -1;
+  endfunction
+
+  // The line starts low, so it is high while more rises than falls lie behind
+  function bit irq_level_at(longint cycle);
+    int rises = 0;
+    int falls = 0;
+    foreach (irq_rise[j]) if (irq_rise[j] <= cycle) rises++;
+    foreach (irq_fall[j]) if (irq_fall[j] <= cycle) falls++;
+    return rises > falls;
+  endfunction
+
+  function bit irq_rose_in(longint first, longint last);
+    foreach (irq_rise[j]) if (irq_rise[j] >= first && irq_rise[j] <= last) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Client 1's IRQ_STATUS shows cause 3 in a read from the first cycle on,
+  // up to the first read after the last cycle
+  function bit status_seen(longint first, longint last);
+    foreach (status_cycle[j]) begin
+      if (status_cycle[j] < first) continue;
+      if (status_gap[j]) return 1'b1;
+      if (status_cycle[j] > last) return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  // The gap sets cause 3 as its record is posted, and the ring overrun
+  // several hundred cycles later, once the ingest reaches the 15th block.
+  // Both clients clear the gap's cause in between, so the overrun must set
+  // it again: irq_o[0] rises and client 1 reads the cause between the
+  // overwrite and the landing of the event. irq_o[1] never rises, irq_o[0]
   // rises only in a stall and falls only in client 0's own clears.
   function void check_causes();
     sx_tb_log::check("irq of a disabled cause", irq_other_high == 0, $sformatf(
@@ -438,38 +476,41 @@ class sx_tb_test_ring_overrun extends sx_tb_test_sys;
                        "irq_o[0] fell in cycle %0d outside client 0's clears", irq_fall[k]));
     end
     foreach (irq_rise[j]) begin
-      bit in_stall_window = 1'b0;
+      bit in_window = 1'b0;
       for (int k = 0; k < 2; k++) begin
-        if (irq_rise[j] >= stall_cycle[k] && irq_rise[j] <= landed_by(0, k)) in_stall_window = 1'b1;
+        longint last = landed(0, k, EvtOverrun);
+        if (last < 0) last = landed(0, k, EvtGap);
+        if (irq_rise[j] >= resume_cycle[k] && irq_rise[j] <= last) in_window = 1'b1;
       end
-      sx_tb_log::check("cause 3 only from events", in_stall_window, $sformatf(
+      sx_tb_log::check("cause 3 only from events", in_window, $sformatf(
                        "irq_o[0] rose in cycle %0d outside the stalls", irq_rise[j]));
     end
     for (int k = 0; k < 2; k++) begin
-      longint until0 = landed_by(0, k);
-      longint until1 = landed_by(1, k);
-      bit high = 1'b0;
-      bit seen = 1'b0;
-      bit past = 1'b0;
-      foreach (irq_rise[j]) begin
-        longint fall = j < irq_fall.size() ? irq_fall[j] : vifs.ctl.core_cycles;
-        if (irq_rise[j] <= until0 && fall > stall_cycle[k]) high = 1'b1;
-      end
+      longint overwrite = overwrite_cycle(k);
+      longint gap0 = landed(0, k, EvtGap);
+      longint gap1 = landed(1, k, EvtGap);
+      longint overrun0 = landed(0, k, EvtOverrun);
+      longint overrun1 = landed(1, k, EvtOverrun);
       sx_tb_log::check(
-          "cause 3 of client 0", high, $sformatf(
-          "irq_o[0] low from cycle %0d to %0d around stall %0d", stall_cycle[k], until0, k));
-      // The first read after the landing shows the cause unless an earlier
-      // read in the stall already did, and cleared it
-      foreach (status_cycle[j]) begin
-        if (past || status_cycle[j] < stall_cycle[k]) continue;
-        if (status_gap[j]) seen = 1'b1;
-        if (status_cycle[j] > until1) past = 1'b1;
-      end
-      sx_tb_log::check("cause 3 of client 1", seen && past, $sformatf(
-                       "client 1 IRQ_STATUS without cause 3 from cycle %0d past %0d (stall %0d)",
-                       stall_cycle[k],
-                       until1,
-                       k
+          "cause 3 of client 0, gap", irq_rose_in(resume_cycle[k], gap0), $sformatf(
+          "stall %0d: irq_o[0] did not rise from cycle %0d to %0d", k, resume_cycle[k], gap0));
+      sx_tb_log::check("cause 3 of client 1, gap", status_seen(resume_cycle[k], gap1), $sformatf(
+                       "stall %0d: client 1 IRQ_STATUS without cause 3 from cycle %0d past %0d",
+                       k,
+                       resume_cycle[k],
+                       gap1
+                       ));
+      sx_tb_log::check("bench cleared the gap's cause", !irq_level_at(overwrite) && status_seen(
+                       resume_cycle[k], overwrite - 1), $sformatf(
+                       "stall %0d: cause 3 of the gap not cleared by cycle %0d", k, overwrite));
+      sx_tb_log::check(
+          "cause 3 of client 0, overrun", irq_rose_in(overwrite, overrun0), $sformatf(
+          "stall %0d: irq_o[0] did not rise from cycle %0d to %0d", k, overwrite, overrun0));
+      sx_tb_log::check("cause 3 of client 1, overrun", status_seen(overwrite, overrun1), $sformatf(
+                       "stall %0d: client 1 IRQ_STATUS without cause 3 from cycle %0d past %0d",
+                       k,
+                       overwrite,
+                       overrun1
                        ));
     end
   endfunction
@@ -582,14 +623,21 @@ class sx_tb_test_ring_overrun extends sx_tb_test_sys;
   endfunction
 
   // Rounds visit channels in channel order, so the channels that lost the
-  // overrun block are the last ones of the round, at least as many as the
-  // visits left after the gap and at most as many as the visits left at
-  // the stop. Every epoch ends inside that block, so a channel lost it
-  // exactly when the epoch that ends there has no dump or a span dump.
+  // overrun block are the last ones of the round, as many as the visits
+  // left once the ingest started the 15th block after it. Every epoch ends
+  // inside that block, so a channel lost it exactly when the epoch that
+  // ends there has no dump or a span dump.
   function void check_lost_visits(int stall_number);
     longint block = overrun_block[stall_number];
+    longint post = presented_at(longint'(BlockSamples) * (block + 1) - 1);
+    longint overwrite = overwrite_cycle(stall_number);
     int lost = 0;
     bit suffix = 1'b1;
+
+    // A visit's block is checked in its preparation, up to one visit ahead,
+    // against the block being filled a few cycles after the front end
+    visits_before_max[stall_number] = int'((overwrite + 40 - post) / 34) + 2;
+    visits_before_min[stall_number] = int'((overwrite - post - 14 * PostLag - 7) / 36);
     foreach (chans[j]) begin
       sx_tb_chan ch = chans[j];
       longint epoch = epoch_at(ch, longint'(BlockSamples) * block);

@@ -250,12 +250,12 @@ sys_code_error_boc,    code-phase error of a closed-loop BOC(1,1) and BPSK(1)
 sys_code_error_bpsk    channel at 45 dB-Hz with the band limit, from ticks
                        against the satellite
 sys_ring_overrun       the engine three rounds late behind a front end run
-                       faster than specified, then two gaps that overwrite
-                       the block of the round in progress: a gap and a
+                       faster than specified, then two gaps that move the
+                       ring on under a round in progress: a gap and a
                        ring-overrun event in both rings per gap, cause 3 of
-                       each client, the channels visited after the gap lose
-                       the block with a span dump, and every other dump
-                       equals the model
+                       each client for each, the channels visited after the
+                       overwrite lose the block with a span dump, and every
+                       other dump equals the model
 =====================  ==========================================================
 
 At the top level the two clients take turns, so every search job captures
@@ -354,10 +354,11 @@ overwritten block by itself. A block is overwritten once the ingest fills
 the block 15 after it (12 after the last block of a decimated group), but the
 scheduler queues only four posts, so while no post is lost the round in
 progress is at most five blocks behind the block being filled. A front end
-run faster than the engine only fills that queue, and the scheduler's
-``PostAccepted`` assertion fails at the fifth post. With 94 full-rate
+run faster than the engine only fills that queue, and a post that finds it
+full fails the scheduler's ``PostAccepted`` assertion. With 94 full-rate
 visits (at least 3,196 cycles a round) and a front-end period of 7,200 ps
-(1,055.7 cycles a block), this happens about 7,400 cycles after the switch.
+(1,055.7 cycles a block), this happened about 7,400 cycles after the switch
+in a run of the test with ``+fast_blocks=12``.
 The specification does not say what a post does when the queue is full.
 
 The bench's front-end period is 24,444 ps, 14 core cycles, unless
@@ -365,29 +366,36 @@ The bench's front-end period is 24,444 ps, 14 core cycles, unless
 ``sys_ring_overrun`` runs the front end at ``+fast_period_ps`` (7,200 ps, within the
 ingest's one sample per four core cycles) for four blocks only
 (``+fast_blocks``, at most four), which leaves the engine up to three rounds
-behind without losing a sample, and then overwrites a block by a gap. Each
+behind without losing a sample, and then moves the ring on with a gap. Each
 client holds 47 full-rate channels on one code phase with 33-chip dumps, so
 every epoch ends within a sample of the same index. We pick a block ``b`` in
-which the epochs end between samples 16 and 239, and stop the core clock at
-offset 64 of block ``b + 1`` for 6,000 samples, longer than the ring. The
-round of ``b`` is then in progress, and once the gap lands the remaining
-visits find ``b`` overwritten. A second stall does the same at offset 180.
-The test checks:
+which the epochs end between samples 16 and 239 and stop the core clock at
+offset 16 of block ``b + 1``, until the front end reaches offset 100 of block
+``b + 14``. When the clock returns, the round of ``b`` is in progress, because
+94 visits take at least 3,196 cycles, and the gap ends in block ``b + 14``,
+where the ring still holds ``b``. A few hundred samples later the ingest
+starts block ``b + 15``, and the visits left find ``b`` overwritten. A second
+stall stops at offset 32 and restarts at offset 150. The test checks:
 
 * each ring holds, per stall, the gap event and after it one event of kind 4
-  at sample ``256 b`` with a zero count, and the two rings hold the same
-  event records;
-* cause 3 shows on irq_o[0] (client 0 enables it alone) and in client 1's
-  IRQ_STATUS (client 1 enables nothing, and irq_o[1] never rises) between
-  the stop and the landing of the events, irq_o[0] rises at no other time,
-  and it falls only in client 0's own IRQ_STATUS writes, although client 1
-  clears its own causes every few hundred cycles;
+  at sample ``256 b`` with a zero count, landing after the front end
+  presented the last sample before block ``b + 15``, and the two rings hold
+  the same event records;
+* cause 3 is raised for each event on both clients. Client 0 enables cause 3
+  alone and client 1 nothing, so irq_o[0] must rise after each gap and again
+  between the overwrite and the landing of the kind-4 event, client 1 must
+  read the cause in IRQ_STATUS in both spans, and irq_o[1] never rises. Both
+  clients clear the gap's cause before the overwrite, which the test checks
+  too. irq_o[0] rises at no other time and falls only in client 0's own
+  IRQ_STATUS writes, although client 1 clears its own causes every few
+  hundred cycles;
 * the channels that lost block ``b`` (the epoch ending in ``b`` has no dump
-  or a span dump) are the last ones of the round in channel order, at least
-  as many as the visits left after the gap lands (34 cycles a visit, the
-  gap 100 cycles after the clock returns) and at most as many as the visits
-  left at the stop (36 cycles a visit, the round starting 16 samples and 7
-  cycles after the block's last sample);
+  or a span dump) are the last ones of the round in channel order. At most
+  as many visits kept the block as start, at 34 cycles each, between the
+  block's last sample and 40 cycles after the overwrite, plus one for the
+  preparation ahead, and at least as many as fit at 36 cycles each
+  between a round start 16 samples and 7 cycles after that sample and the
+  overwrite;
 * every dump without the span flag equals the model's dump of the same
   epoch bit for bit, where the model reads every block. Without a rate or a
   slew a span advances the NCO state exactly as visits would, so only an
@@ -398,15 +406,15 @@ The test checks:
 * TIME_LO read by client 1 lies within 24 samples of the samples presented,
   except while a gap waits in the FIFO, and no record is dropped.
 
-The gap and the overrun of one stall set cause 3 a few cycles apart, so the
-test cannot tell which of them set it. Decimated channels are left out,
-because the specification does not say which block a group visit reports
-when several of its blocks are overwritten. The listed run (seed 701) takes
-25 s of wall time. On this RTL it fails, because no event of kind 4 is
-posted (see the known issues). The run reaches everything else: 64 and 16
-channels lost the block against bounds of 63 to 76 and 15 to 31, 1,857
-dumps equal the model, and a dump that ended at the fast rate landed 7,837
-cycles after its last sample.
+Decimated channels are left out, because the specification does not say
+which block a group visit reports when several of its blocks are
+overwritten. The listed run (seed 701) simulates 440,771 core cycles in
+about 30 s of one core (``make test``, ``sys_ring_overrun``). Its gaps end
+153 and 103 samples before block ``b + 15``, 21 and 35 channels lose the
+block against bounds of 20 to 34 and 34 to 47, 1,881 dumps equal the model,
+188 are span dumps, and a dump whose epoch ended at the fast rate landed
+7,837 cycles after its last sample, past the 7,168 cycles that the
+specified rate allows.
 
 The 200-job runs take about 15 minutes each on a quiet machine, so they sit
 in ``dv/tests_long.list`` and run by ``make test-long``, outside CI, together
@@ -1040,9 +1048,8 @@ The ring overrun of the Errors table is covered only by its first half. The
 engine treats a block that the ring overwrote as void (``RingOverrun``, hit
 in ``overflow_short`` and ``corr_unit`` when a posted block is overwritten
 before its visit), but no RTL path posts the ingest event of kind 4 that
-:doc:`interface` lists for it, so there is no point for its report to the
-clients, and ``sys_ring_overrun``, which checks that report at the top
-level, fails. The new test ``search_handover_cancel`` cancels six
+:doc:`interface` lists for it, so there is no point and no test for its
+report to the clients. The new test ``search_handover_cancel`` cancels six
 detecting hand-over jobs before the first command, among the reads, among
 the writes and just before the enable, and checks the command log, the undo
 of every write made, the first step not issued in the record and the

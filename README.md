@@ -366,10 +366,9 @@ shared with other jobs.
   pessimistic by about 140 ps for hold at the fast corner's outputs and the
   slow corner's inputs. `make pnr-report` has not yet read a finished
   layout.
-- `sys_ring_overrun` fails its event count, because of the missing kind-4
-  event above. It also shows that the engine cannot fall far enough behind
-  to meet an overwritten block by itself: a front end run faster than
-  specified fills the scheduler's four-entry post queue first and fails
-  the `PostAccepted` assertion, and the specification does not say what a
-  post does when the queue is full. The test therefore overwrites the block
-  of a round in progress with a gap (see `doc/verification.rst`).
+- The engine cannot fall far enough behind to meet an overwritten block by
+  itself. A front end run faster than specified fills the scheduler's
+  four-entry post queue first and fails the `PostAccepted` assertion, and
+  the specification does not say what a post does when the queue is full.
+  `sys_ring_overrun` therefore overwrites the block of a round in progress
+  with a gap (see `doc/verification.rst`).

@@ -256,6 +256,13 @@ sys_search_detect      detecting jobs of client 0 against client 1 flooding
 sys_code_error_boc,    code-phase error of a closed-loop BOC(1,1) and BPSK(1)
 sys_code_error_bpsk    channel at 45 dB-Hz with the band limit, from ticks
                        against the satellite
+sys_ring_overrun       the engine three rounds late behind a front end run
+                       faster than specified, then two gaps that move the
+                       ring on under a round in progress: a gap and a
+                       ring-overrun event in both rings per gap, cause 3 of
+                       each client for each, the channels visited after the
+                       overwrite lose the block with a span dump, and every
+                       other dump equals the model
 =====================  ==========================================================
 
 At the top level the two clients take turns, so every search job captures
@@ -347,6 +354,74 @@ refunds. The search bench runs them in ``search_share_w1`` and
 and was not added. In the listed run (seed 503) client 1's job went first,
 client 0's job started 4,922,283 cycles after its submit, well inside one
 maximal job, and client 0's share of search time was 0.506 against 0.5.
+
+``sys_ring_overrun`` covers the ring-overrun event. Within the
+specification the engine cannot fall far enough behind to meet an
+overwritten block by itself. A block is overwritten once the ingest fills
+the block 15 after it (12 after the last block of a decimated group), but the
+scheduler queues only four posts, so while no post is lost the round in
+progress is at most five blocks behind the block being filled. A front end
+run faster than the engine only fills that queue, and a post that finds it
+full fails the scheduler's ``PostAccepted`` assertion. With 94 full-rate
+visits (at least 3,196 cycles a round) and a front-end period of 7,200 ps
+(1,055.7 cycles a block), this happened about 7,400 cycles after the switch
+in a run of the test with ``+fast_blocks=12``.
+The specification does not say what a post does when the queue is full.
+
+The bench's front-end period is 24,444 ps, 14 core cycles, unless
+``+fe_period_ps`` sets another, and a test can change it at run time. So
+``sys_ring_overrun`` runs the front end at ``+fast_period_ps`` (7,200 ps, within the
+ingest's one sample per four core cycles) for four blocks only
+(``+fast_blocks``, at most four), which leaves the engine up to three rounds
+behind without losing a sample, and then moves the ring on with a gap. Each
+client holds 47 full-rate channels on one code phase with 33-chip dumps, so
+every epoch ends within a sample of the same index. We pick a block ``b`` in
+which the epochs end between samples 16 and 239 and stop the core clock at
+offset 16 of block ``b + 1``, until the front end reaches offset 100 of block
+``b + 14``. When the clock returns, the round of ``b`` is in progress, because
+94 visits take at least 3,196 cycles, and the gap ends in block ``b + 14``,
+where the ring still holds ``b``. A few hundred samples later the ingest
+starts block ``b + 15``, and the visits left find ``b`` overwritten. A second
+stall stops at offset 32 and restarts at offset 150. The test checks:
+
+* each ring holds, per stall, the gap event and after it one event of kind 4
+  at sample ``256 b`` with a zero count, landing after the front end
+  presented the last sample before block ``b + 15``, and the two rings hold
+  the same event records;
+* cause 3 is raised for each event on both clients. Client 0 enables cause 3
+  alone and client 1 nothing, so irq_o[0] must rise after each gap and again
+  between the overwrite and the landing of the kind-4 event, client 1 must
+  read the cause in IRQ_STATUS in both spans, and irq_o[1] never rises. Both
+  clients clear the gap's cause before the overwrite, which the test checks
+  too. irq_o[0] rises at no other time and falls only in client 0's own
+  IRQ_STATUS writes, although client 1 clears its own causes every few
+  hundred cycles;
+* the channels that lost block ``b`` (the epoch ending in ``b`` has no dump
+  or a span dump) are the last ones of the round in channel order. At most
+  as many visits kept the block as start, at 34 cycles each, between the
+  block's last sample and 40 cycles after the overwrite, plus one for the
+  preparation ahead, and at least as many as fit at 36 cycles each
+  between a round start 16 samples and 7 cycles after that sample and the
+  overwrite;
+* every dump without the span flag equals the model's dump of the same
+  epoch bit for bit, where the model reads every block. Without a rate or a
+  slew a span advances the NCO state exactly as visits would, so only an
+  epoch that lost samples can differ. Every span dump is invalid and meets a
+  stall, the epoch counts advance by one plus the skipped count, every dump
+  lands after the epoch's last sample reached the front-end port, and every
+  channel dumps valid epochs again after the second stall;
+* TIME_LO read by client 1 lies within 24 samples of the samples presented,
+  except while a gap waits in the FIFO, and no record is dropped.
+
+Decimated channels are left out, because the specification does not say
+which block a group visit reports when several of its blocks are
+overwritten. The listed run (seed 701) simulates 440,771 core cycles in
+about 30 s of one core (``make test``, ``sys_ring_overrun``). Its gaps end
+153 and 103 samples before block ``b + 15``, 21 and 35 channels lose the
+block against bounds of 20 to 34 and 34 to 47, 1,881 dumps equal the model,
+188 are span dumps, and a dump whose epoch ended at the fast rate landed
+7,837 cycles after its last sample, past the 7,168 cycles that the
+specified rate allows.
 
 The 200-job runs take about 15 minutes each on a quiet machine, so they sit
 in ``dv/tests_long.list`` and run by ``make test-long``, outside CI, together

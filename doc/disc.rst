@@ -229,20 +229,20 @@ left. At ``N = 2`` these are the paper's ``x1`` and ``x5``. The test tap
 envelope that meets ε exactly passes. With the literal edge tap, a peak
 inside ``±N/4`` would fall into case 1 or 10 for ``N = 3`` and 4.
 
-====  ==========================  ====================================  ===============  =======================
-case  largest tap                 condition                             interval         nodes
-====  ==========================  ====================================  ===============  =======================
-1     ``m = R - 1`` or ``R``      tap ``R - 4`` fails                   none             see below
-2     ``m = R``                   tap ``R - 4`` passes                  ``R - 1, R``     ``R-2, R-1, R, vR``
-3     ``m = R - 1``               passes, ``U_R > U_(R-2)``             ``R - 1, R``     ``R-2, R-1, R, vR``
-4     ``m = R - 1``               passes, ``U_R <= U_(R-2)``            ``R - 2, R - 1`` ``R-3 .. R``
-5     ``L + 2 <= m <= R - 2``     right neighbour wins                  ``m, m + 1``     ``m-1 .. m+2``
-6     ``L + 2 <= m <= R - 2``     left neighbour wins                   ``m - 1, m``     ``m-2 .. m+1``
-7     ``m = L + 1``               passes, ``U_L <= U_(L+2)``            ``L + 1, L + 2`` ``L .. L+3``
-8     ``m = L + 1``               passes, ``U_L > U_(L+2)``             ``L, L + 1``     ``vL, L, L+1, L+2``
-9     ``m = L``                   tap ``L + 4`` passes                  ``L, L + 1``     ``vL, L, L+1, L+2``
-10    ``m = L`` or ``L + 1``      tap ``L + 4`` fails                   none             see below
-====  ==========================  ====================================  ===============  =======================
+====  ==========================  ====================================  =================  =======================
+case  largest tap                 condition                             interval           nodes
+====  ==========================  ====================================  =================  =======================
+1     ``m = R - 1`` or ``R``      tap ``R - 4`` fails                   none               see below
+2     ``m = R``                   tap ``R - 4`` passes                  ``R - 1, R``       ``R-2, R-1, R, vR``
+3     ``m = R - 1``               passes, ``U_R > U_(R-2)``             ``R - 1, R``       ``R-2, R-1, R, vR``
+4     ``m = R - 1``               passes, ``U_R <= U_(R-2)``            ``R - 2, R - 1``   ``R-3 .. R``
+5     ``L + 2 <= m <= R - 2``     right neighbour wins                  ``m, m + 1``       ``m-1 .. m+2``
+6     ``L + 2 <= m <= R - 2``     left neighbour wins                   ``m - 1, m``       ``m-2 .. m+1``
+7     ``m = L + 1``               passes, ``U_L <= U_(L+2)``            ``L + 1, L + 2``   ``L .. L+3``
+8     ``m = L + 1``               passes, ``U_L > U_(L+2)``             ``L, L + 1``       ``vL, L, L+1, L+2``
+9     ``m = L``                   tap ``L + 4`` passes                  ``L, L + 1``       ``vL, L, L+1, L+2``
+10    ``m = L`` or ``L + 1``      tap ``L + 4`` fails                   none               see below
+====  ==========================  ====================================  =================  =======================
 
 In cases 5 and 6 the right neighbour wins when ``U_(m+1) > U_(m-1)``. On a
 tie it wins for ``m < 4``, so a tie always picks the interval nearer the

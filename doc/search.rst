@@ -366,7 +366,7 @@ host enabled and disabled it after step 0       13    6 (stale)         4
 owner's phases being rebalanced                 17    3 (busy)          8
 enable over quota                               17    1 (over quota)    8
 enable over the total                           17    2 (over total)    8
-configuration outside the limits               17    5 (refused)       8
+configuration outside the limits                17    5 (refused)       8
 ==============================================  ====  ================  ===========
 
 The host's own commands to the channel meet the hand-over's in the order the

@@ -714,7 +714,7 @@ The rows of the search, discriminator and loop units were run one unit at a
 time with ``python3 dv/mutants/mutants.py run <unit> -j 2``, the runner of
 ``make mutants``, with these results.
 
-=======  ====  ======  ==========  ======  =========================
+=======  ====  ======  ==========  ======  ================================
 unit     rows  killed  equivalent  waived  tests
 =======  ====  ======  ==========  ======  ================================
 search   9     8       0           1       search_unit, search_core_unit,
@@ -729,7 +729,7 @@ average above 60 the first search and loop runs took about 2,130 s each.
 Most of a row's time goes into its testbench build. The search rows run
 ``search_unit`` four times and ``search_core_unit`` twice, and the disc row
 M79 adds an eqy proof of 986 partitions.
-=======
+
 The record path has five rows written by hand (M63 to M67), because the draw
 picks lines across a whole unit and did not reach it. Each applies one
 operator of the script's list to the credit check against MaxOutstanding,

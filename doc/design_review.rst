@@ -9,8 +9,11 @@ release 1.0 were reviewed the same way, together with four changes made
 during design (the tick issued when its block is next to be posted, tick
 records entering only an empty record FIFO, the delay-line fill in the search
 job cost, and two coherent-sum entries per channel), and that review added 24
-to 31. A review of the record path at two records per visit added 32 to 36. The table keeps each fault, the fix now in the design and the test
-that covers it. A run marked *not yet run* has not been made.
+to 31. A review of the record path at two records per visit added 32 to 36.
+A review of the ring overrun event and its event queue, the scheduler's
+registered tick latch, the search queue's registered head price and the load
+on the post queue added 37 and 38. The table keeps each fault, the fix now in
+the design and the test that covers it. A run marked *not yet run* has not been made.
 
 .. list-table::
    :header-rows: 1
@@ -414,3 +417,28 @@ that covers it. A run marked *not yet run* has not been made.
      - ``port_unit`` (a sustained run of two-record dumps of one client and
        then of both, bursts every eight cycles while credits last) and
        ``sys_rec_pace_all``.
+   * - 37
+     - Overrun reports come every 10 cycles from cycle 0 while the FIFO is
+       busy until cycle 48 with a record, an ingest event and two dumps of
+       two records, and a new ingest event enters in the cycle after each one
+       leaves. The queue moves the report of cycle 0 and the second ingest
+       event in cycles 48 and 56, so in cycle 60 it holds the reports of
+       cycles 10 to 60 and the third ingest event. That is seven entries,
+       where :doc:`interface` gives six at most and two to spare. Eight
+       entries still hold the case, with one to spare.
+     - minor
+     - None yet.
+     - *not yet run*. The port bench sends 12 reports 10 cycles apart behind
+       two pilot dumps with no ingest event during the burst.
+   * - 38
+     - The engine reports block 1,000 as overwritten. About 3.7 hours later
+       the engine is late again and a visit finds block ``1,000 + 2^31 + 16``
+       overwritten. Its signed 32-bit difference from the last block
+       reported is negative, so the block is not later and is not reported.
+       Every overrun of the next 3.7 hours goes the same way. The blocks are
+       treated as void, but neither client receives a kind-4 event or cause
+       3, and no drop is counted. The documents also leave open what the rule
+       compares with before the first report after a reset.
+     - minor
+     - None yet.
+     - *not yet run*.

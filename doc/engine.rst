@@ -248,9 +248,15 @@ engine takes these steps in order.
    block once, and a decimated group whose ``b0`` lies three blocks before a
    block already reported adds no report. A ``b0`` whose slot still holds it
    (tag ``b0[11:4]``) with the void flag set is not reported, because a gap or
-   restart took that block and the ingest has posted its own event. Each
-   report comes from one visit's preparation, so two reports are at least 10
-   cycles apart.
+   restart took that block and the ingest has posted its own event.
+
+   The scheduler also hands over the block of every post that it lost to a
+   full post queue (``lost_valid_i`` and ``lost_block_i``, see
+   :doc:`scheduler`). The preparation holds it and reports it in the step 5
+   of the next visit, no-op visits included, unless that visit reports a
+   block of its own, in which case the one after it does. Such a report does
+   not change the last block reported. Each report comes from one visit's
+   preparation, so two reports are at least 10 cycles apart.
 6. *Compute.* Otherwise the ``M`` samples are correlated as above.
 7. *Writeback.* Unless the visit was a no-op, ``nb = b1 + 1``. The phase and
    frequency are advanced for a computed visit, and the state is written

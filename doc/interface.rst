@@ -690,8 +690,10 @@ bits        field
 ==========  ==================================================================
 
 A ring overrun event (kind 4) names a block that the engine reached after the
-ring had overwritten it, and the block is treated as void, as for a gap.
-:doc:`engine` says which visits report a block (step 5 of a visit). For
+ring had overwritten it, or a block whose round never started because its
+post found the scheduler's queue full, which only a front end run faster
+than specified can cause. Either way the block is treated as void, as for a
+gap. :doc:`engine` says which visits report a block (step 5 of a visit). For
 example, a visit of block 985 prepared while block 1000 is being filled
 reports sample index 985 x 256 = 252,160, with a zero count.
 

@@ -73,6 +73,42 @@ short flags, the two pending bits, an optional tick (see below), and the
 channel's configuration, control words and NCO state, read when the visit is
 issued. The engine takes a visit every 34 cycles when visits run back to back.
 
+Lost posts
+~~~~~~~~~~
+
+Within the specification's load the post queue never fills, because a round
+of at most 95 visits ends well inside the 3,584 cycles of a block. A front end
+run faster than specified can fill it, and the ingest cannot be stalled, so a
+post that finds the queue full is lost. A lost span post changes nothing,
+because a span starts no round. A lost block post means that the round of
+that block never starts, while the ingest, its sample counter, the ring and
+the tick logic, which takes the posts directly, go on as before.
+
+The next round then finds every full-rate member one block short of its
+round block, and a decimated member of the lost block's phase four blocks
+short. The engine advances those channels across the missing blocks as a
+span, exactly as across a gap (see :doc:`engine`). An epoch that ends
+inside them is dropped and counted in the skipped count, the channel's next
+dump carries the invalid and span flags, and the epoch count and the code
+and carrier phases come out where ordinary visits would have left them.
+Decimated channels of the other three phases lose nothing, because their
+groups still read the block from the ring. A channel that skips the block
+of a tick latches the tick at its next visit at offset 0, marked invalid.
+No dump is built from the wrong samples, no record carries a wrong sample
+index, no epoch is shortened and nothing waits for the lost round. Without
+a report the loss would be silent, though, because no block is overwritten
+and the ingest saw no gap.
+
+We therefore report every lost block post as a ring overrun. The round
+registers the post's block (``lost_valid_o`` and ``lost_block_o``), and the
+engine sends it out as a ring overrun event to both clients (kind 4, see
+:doc:`interface`) in the slot of its next visit, or of the visit after that
+when the next one reports an overwritten block. Lost blocks come at least
+1,024 cycles apart, since the ingest takes at most one sample every four
+cycles, and a full queue keeps the engine busy, so one report never waits
+for another. A report waits as long as no visit comes, which happens only
+when every channel has been disabled.
+
 A channel's visit is not issued while its previous visit is still in the
 engine (between issue and writeback). This only stalls when one channel is
 enabled alone or the engine catches up on queued rounds. The round then waits

@@ -361,12 +361,13 @@ overwritten block by itself. A block is overwritten once the ingest fills
 the block 15 after it (12 after the last block of a decimated group), but the
 scheduler queues only four posts, so while no post is lost the round in
 progress is at most five blocks behind the block being filled. A front end
-run faster than the engine only fills that queue, and a post that finds it
-full fails the scheduler's ``PostAccepted`` assertion. With 94 full-rate
-visits (at least 3,196 cycles a round) and a front-end period of 7,200 ps
-(1,055.7 cycles a block), this happened about 7,400 cycles after the switch
-in a run of the test with ``+fast_blocks=12``.
-The specification does not say what a post does when the queue is full.
+run faster than the engine only fills that queue, and a block post that
+finds it full is dropped and reported as a ring overrun (see
+:doc:`scheduler`). With 94 full-rate visits (at least 3,196 cycles a round)
+and a front-end period of 7,200 ps (1,055.7 cycles a block), the queue
+filled about 7,400 cycles after the switch in a run of the test with
+``+fast_blocks=12``, when a post into a full queue still failed an
+assertion. ``sched_unit`` checks the dropped posts and their reports.
 
 The bench's front-end period is 24,444 ps, 14 core cycles, unless
 ``+fe_period_ps`` sets another, and a test can change it at run time. So

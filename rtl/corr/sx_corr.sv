@@ -50,6 +50,9 @@ module sx_corr
     input  logic        [ CodeAddrW-1:0]                search_req_addr_i,
     output logic                                        search_rsp_valid_o,
     output logic        [ CodeWordW-1:0]                search_rsp_rdata_o,
+    // Block post lost in the scheduler
+    input  logic                                        lost_valid_i,
+    input  block_t                                      lost_block_i,
     // Overwritten block report to the client ports
     output logic                                        overrun_valid_o,
     output block_t                                      overrun_block_o
@@ -92,6 +95,8 @@ module sx_corr
       .blk_tag_i         (blk_tag_i),
       .blk_void_i        (blk_void_i),
       .fill_block_i      (fill_block_i),
+      .lost_valid_i      (lost_valid_i),
+      .lost_block_i      (lost_block_i),
       .overrun_valid_o   (overrun_valid_o),
       .overrun_block_o   (overrun_block_o),
       .prep_valid_o      (prep_valid),

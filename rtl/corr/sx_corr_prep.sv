@@ -22,6 +22,9 @@ module sx_corr_prep
     input  logic   [RingBlocks-1:0][BlockTagW-1:0] blk_tag_i,
     input  logic   [RingBlocks-1:0]                blk_void_i,
     input  block_t                                 fill_block_i,
+    // Block post lost in the scheduler
+    input  logic                                   lost_valid_i,
+    input  block_t                                 lost_block_i,
     // Overwritten block, once per block
     output logic                                   overrun_valid_o,
     output block_t                                 overrun_block_o,
@@ -579,7 +582,8 @@ module sx_corr_prep
   // one ring behind that one count as reported, which covers the b0 of a
   // decimated group three blocks before it. A slot that still holds b0 as
   // void means that a gap or restart took the block and the ingest has posted
-  // its own event.
+  // its own event. A block whose post the scheduler lost goes out in the
+  // slot of the next visit that has no report of its own.
   localparam int unsigned SlotW = $clog2(RingBlocks);
 
   block_t oldest_q;
@@ -587,6 +591,11 @@ module sx_corr_prep
   logic   overrun_valid_q;
   logic   reported_q;
   block_t reported_block_q;
+  logic   lost_pending_q;
+  block_t lost_block_q;
+  logic   own_report;
+  logic   lost_report;
+  block_t report_block_q;
 
   always_comb begin
     block_t oldest_behind;
@@ -608,30 +617,51 @@ module sx_corr_prep
     end
   end
 
+  assign own_report  = state_q == PrepPhase && !noop_q && overrun_q;
+  assign lost_report = state_q == PrepPhase && !own_report && lost_pending_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overrun_q <= 1'b0;
       overrun_valid_q <= 1'b0;
       reported_q <= 1'b0;
       reported_block_q <= '0;
+      lost_pending_q <= 1'b0;
+      lost_block_q <= '0;
+      report_block_q <= '0;
     end else begin
       if (state_q == PrepCommand) begin
         overrun_q <= overrun;
       end
       overrun_valid_q <= state_q == PrepPhase && !noop_q && overrun_q;
-      if (state_q == PrepPhase && !noop_q && overrun_q) begin
+      if (lost_report) begin
+        overrun_valid_q <= 1'b1;
+      end
+      if (own_report) begin
         reported_q <= 1'b1;
         reported_block_q <= oldest_q;
+        report_block_q <= oldest_q;
+      end else if (lost_report) begin
+        report_block_q <= lost_block_q;
+      end
+
+      // Lost blocks come at least a block apart, so one register holds them
+      if (lost_valid_i) begin
+        lost_pending_q <= 1'b1;
+        lost_block_q   <= lost_block_i;
+      end else if (lost_report) begin
+        lost_pending_q <= 1'b0;
       end
     end
   end
 
   assign overrun_valid_o = overrun_valid_q;
-  assign overrun_block_o = reported_block_q;
+  assign overrun_block_o = report_block_q;
 
   `SX_ASSERT(OverrunOnlyVoid, state_q == PrepPhase && !noop_q && overrun_q |-> !readable_q)
   `SX_ASSERT(OverrunSpaced, overrun_valid_o |=> (!overrun_valid_o) [* OverrunSpacing - 1])
   `SX_ASSERT_KNOWN(OverrunValidKnown, overrun_valid_o)
+  `SX_ASSERT(LostNotPending, lost_valid_i |-> !lost_pending_q)
 
   `SX_ASSERT(VisitHeld, visit_valid_i && !visit_ready_o |=> visit_valid_i && $stable(visit_i))
   `SX_ASSERT(PrepHeld, prep_valid_o && !prep_ready_i |=> prep_valid_o && $stable(prep_o))

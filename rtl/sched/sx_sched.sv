@@ -14,6 +14,8 @@ module sx_sched
     // block posts from the ingest
     input  logic                                           post_valid_i,
     input  post_t                                          post_i,
+    output logic                                           lost_valid_o,
+    output block_t                                         lost_block_o,
     // command port, host, loop and search
     input  logic        [            2:0]                  cmd_valid_i,
     output logic        [            2:0]                  cmd_ready_o,
@@ -144,6 +146,8 @@ module sx_sched
       .chan_split_i     (part_q.chan_split),
       .post_valid_i     (post_valid_i),
       .post_i           (post_i),
+      .lost_valid_o     (lost_valid_o),
+      .lost_block_o     (lost_block_o),
       .enabled_i        (enabled),
       .decim_i          (decim),
       .phase_i          (phase),

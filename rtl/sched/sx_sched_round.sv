@@ -16,6 +16,8 @@ module sx_sched_round
     // block posts
     input  logic                                 post_valid_i,
     input  post_t                                post_i,
+    output logic                                 lost_valid_o,
+    output block_t                               lost_block_o,
     // channel masks from the command port
     input  logic   [NumChannels-1:0]             enabled_i,
     input  logic   [NumChannels-1:0]             decim_i,
@@ -70,6 +72,8 @@ module sx_sched_round
   logic head_pop;
   logic [$clog2(PostDepth+1)-1:0] post_count;
   logic unused_head;
+  logic lost_valid_q;
+  block_t lost_block_q;
 
   // Round state
   chan_mask_t pending_q;
@@ -120,8 +124,26 @@ module sx_sched_round
       .count_o    (post_count)
   );
 
-  // The ingest cannot be stalled, so only an assertion checks the queue room
-  assign unused_head = ^{head.count, post_count, post_ready};
+  assign unused_head = ^{head.count, post_count};
+
+  // Lost posts
+  // The ingest cannot be stalled, so a block post that finds the queue full
+  // is dropped and its block reported. A lost span needs no report, because
+  // the ingest has reported its gap.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_valid_q <= 1'b0;
+      lost_block_q <= '0;
+    end else begin
+      lost_valid_q <= post_valid_i && !post_ready && !post_i.span;
+      if (post_valid_i && !post_ready) begin
+        lost_block_q <= post_i.block;
+      end
+    end
+  end
+
+  assign lost_valid_o = lost_valid_q;
+  assign lost_block_o = lost_block_q;
 
   // Round start
   assign live = pending_q & enabled_i;
@@ -323,7 +345,9 @@ module sx_sched_round
     end
   end
 
-  `SX_ASSERT(PostAccepted, post_valid_i |-> post_ready)
+  `SX_ASSERT(PostTakenOrLost, post_valid_i && !post_i.span |=> lost_valid_o ^ $past(post_ready))
+  `SX_ASSERT(LostOnlyBlockPost, lost_valid_o |-> $past(post_valid_i && !post_i.span))
+  `SX_ASSERT(LostBlockNamed, lost_valid_o |-> lost_block_o == $past(post_i.block))
   `SX_ASSERT(PostBlocksIncrease, post_valid_i && posted_q |-> !post_ahead[BlockW-1])
   `SX_ASSERT(SpanNotEmpty, post_valid_i && post_i.span |-> post_i.count != '0)
 `endif

@@ -106,6 +106,8 @@ module sx_top
   // Posts, events, snapshot tap
   logic                                           post_valid;
   post_t                                          post;
+  logic                                           lost_valid;
+  block_t                                         lost_block;
   logic                                           evt_valid;
   logic                                           overrun_valid;
   block_t                                         overrun_block;
@@ -215,6 +217,8 @@ module sx_top
       .part_i            (part),
       .post_valid_i      (post_valid),
       .post_i            (post),
+      .lost_valid_o      (lost_valid),
+      .lost_block_o      (lost_block),
       .cmd_valid_i       (cmd_valid),
       .cmd_ready_o       (cmd_ready),
       .cmd_i             (cmd),
@@ -253,6 +257,8 @@ module sx_top
       .blk_tag_i         (blk_tag),
       .blk_void_i        (blk_void),
       .fill_block_i      (fill_block),
+      .lost_valid_i      (lost_valid),
+      .lost_block_i      (lost_block),
       .raw_rd_en_o       (raw_rd_en),
       .raw_rd_addr_o     (raw_rd_addr),
       .raw_rd_data_i     (raw_rd_data),

@@ -67,6 +67,8 @@ module tb_corr;
       .blk_tag_i(blk_tag),
       .blk_void_i(blk_void),
       .fill_block_i(fill_block),
+      .lost_valid_i(1'b0),
+      .lost_block_i('0),
       .raw_rd_en_o(raw_rd_en),
       .raw_rd_addr_o(raw_rd_addr),
       .raw_rd_data_i(raw_rd_data),

@@ -75,6 +75,8 @@ module tb_corr_prep;
       .blk_tag_i         (blk_tag),
       .blk_void_i        (blk_void),
       .fill_block_i      (fill_block),
+      .lost_valid_i      (1'b0),
+      .lost_block_i      ('0),
       .overrun_valid_o   (overrun_valid),
       .overrun_block_o   (overrun_block),
       .prep_valid_o      (prep_valid),

@@ -90,6 +90,8 @@ module tb_sched;
   part_t part;
   logic post_valid;
   post_t post;
+  logic lost_valid;
+  block_t lost_block;
   logic [2:0] cmd_valid;
   logic [2:0] cmd_ready;
   cmd_t [2:0] cmd;
@@ -121,6 +123,8 @@ module tb_sched;
       .part_i            (part),
       .post_valid_i      (post_valid),
       .post_i            (post),
+      .lost_valid_o      (lost_valid),
+      .lost_block_o      (lost_block),
       .cmd_valid_i       (cmd_valid),
       .cmd_ready_o       (cmd_ready),
       .cmd_i             (cmd),
@@ -201,6 +205,8 @@ module tb_sched;
   longint last_post_cycle;
   int post_gap;
   post_t post_queue[$];
+  bit lost_expected[longint];
+  bit lost_reported[longint];
 
   // Pacing measurement
   longint pace_accepts[longint][$];
@@ -783,6 +789,10 @@ module tb_sched;
   // Round membership: every channel enabled from before the post until now
   // and in phase must have been visited for that block
   function automatic void check_round(longint b);
+    if (lost_expected.exists(b)) begin
+      check(!visited.exists(b), $sformatf("visit for block %0d, whose post was lost", b));
+      return;
+    end
     for (int c = 0; c < NumChannels; c++) begin
       if (adm.enabled[c] && enable_time[c] >= 0 && enable_time[c] < post_time[b] - 2 &&
           (!adm.decim[c] || (adm.phase[c] == int'(b % 4) && !move_unsettled(
@@ -1394,6 +1404,13 @@ module tb_sched;
 
       // Posts
       if (post_valid && !post.span) post_time[longint'(post.block)] = cycle;
+      if (lost_valid) begin
+        check(lost_expected.exists(longint'(lost_block)) && !lost_reported.exists(
+              longint'(lost_block)), $sformatf(
+              "lost post of block %0d reported out of turn", lost_block));
+        lost_reported[longint'(lost_block)] = 1'b1;
+        count("post_lost");
+      end
       post_valid <= 1'b0;
       if (post_queue.size() > 0) begin
         post_valid <= 1'b1;
@@ -1753,6 +1770,64 @@ module tb_sched;
     posting = 1'b1;
   endtask
 
+  // Posts into a full queue. With the engine stalled, the first post starts
+  // its round and leaves the queue, the next four fill it, and the rest are
+  // lost. Each lost block is reported once and gets no round, the span posts
+  // among them are dropped without a report, and the queued rounds run in
+  // order once the engine takes visits again.
+  task automatic lost_post_run();
+    longint first;
+    longint block;
+    closed_channel_setup(3, 40);
+    push_page(5, 1'b0);
+    push_page(70, 1'b1);
+    wait_lanes_judged();
+    todo[0].push_back(make_cmd(0, OpEnable, 3, RegMode, '0));
+    todo[0].push_back(make_cmd(0, OpEnable, 5, RegMode, '0));
+    todo[0].push_back(make_cmd(0, OpEnable, 70, RegMode, '0));
+    wait_lanes_judged();
+    lost_expected.delete();
+    lost_reported.delete();
+
+    for (int pass = 0; pass < 2; pass++) begin
+      ready_percent = 0;
+      repeat (10) @(posedge clk);
+      first = 20000 + 100 * pass;
+      block = first;
+      for (int k = 0; k < 9; k++) begin
+        if (pass == 1 && k == 6) begin
+          post_queue.push_back('{block: block_t'(block), count: block_t'(2), span: 1'b1});
+          block += 2;
+        end else begin
+          post_queue.push_back('{block: block_t'(block), count: '0, span: 1'b0});
+          if (k >= 5) lost_expected[block] = 1'b1;
+          block++;
+        end
+      end
+      wait (post_queue.size() == 0);
+      repeat (50) @(posedge clk);
+      check(!visited.exists(first + 1), "lost posts: a queued round ran while the engine stalled");
+      ready_percent = 100;
+      wait (u_dut.u_round.post_count == 0);
+      repeat (400) @(posedge clk);
+      foreach (lost_expected[b]) begin
+        check(lost_reported.exists(b), $sformatf("lost post of block %0d not reported", b));
+      end
+
+      // The next post after the loss gets its round
+      post_queue.push_back('{block: block_t'(block), count: '0, span: 1'b0});
+      repeat (400) @(posedge clk);
+      check(visited.exists(block) && visited[block].exists(3) && visited[block].exists(5),
+            "lost posts: no round for the next post");
+    end
+    quiet_end();
+    check(lost_reported.size() == 7, $sformatf(
+          "%0d lost posts reported, 7 expected", lost_reported.size()));
+    lost_expected.delete();
+    lost_reported.delete();
+    present_percent = 70;
+  endtask
+
   // Loop-mode switches with a loop-lane write in flight, both ways. A loop
   // write that executes after the switch to open loop is dropped, and one
   // that executes after the switch to closed loop is taken.
@@ -1931,6 +2006,7 @@ module tb_sched;
     churn_run();
     mode_switch_run();
     ownership_run();
+    lost_post_run();
     tick_run(0);
     tick_run(1);
     for (int episode = 0; episode < num_episodes; episode++) begin
@@ -1982,6 +2058,7 @@ module tb_sched;
         "visit_nco",
         "visit_decimated",
         "round_checked",
+        "post_lost",
         "pace_round",
         "pace_round_95",
         "pace_tick_visit",

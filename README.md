@@ -386,7 +386,10 @@ shared with other jobs.
   yet read a finished layout.
 - The engine cannot fall far enough behind to meet an overwritten block by
   itself. A front end run faster than specified fills the scheduler's
-  four-entry post queue first and fails the `PostAccepted` assertion, and
-  the specification does not say what a post does when the queue is full.
-  `sys_ring_overrun` therefore overwrites the block of a round in progress
-  with a gap (see `doc/verification.rst`).
+  four-entry post queue first. A block post that finds the queue full is
+  dropped, the channels skip that block as a span with their epochs dumped
+  invalid, and the block is reported to both clients as a ring overrun
+  (`doc/scheduler.rst`). `sched_unit` checks the drop and its report. No
+  top-level test runs the front end fast enough to drop a post, and
+  `sys_ring_overrun` still overwrites the block of a round in progress with
+  a gap (see `doc/verification.rst`).

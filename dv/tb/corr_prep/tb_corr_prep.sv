@@ -60,6 +60,8 @@ module tb_corr_prep;
   logic search_req_valid;
   logic overrun_valid;
   block_t overrun_block;
+  logic lost_valid = 1'b0;
+  block_t lost_block = '0;
   logic search_req_ready;
   logic [CodeAddrW-1:0] search_req_addr;
   logic search_rsp_valid;
@@ -75,8 +77,8 @@ module tb_corr_prep;
       .blk_tag_i         (blk_tag),
       .blk_void_i        (blk_void),
       .fill_block_i      (fill_block),
-      .lost_valid_i      (1'b0),
-      .lost_block_i      ('0),
+      .lost_valid_i      (lost_valid),
+      .lost_block_i      (lost_block),
       .overrun_valid_o   (overrun_valid),
       .overrun_block_o   (overrun_block),
       .prep_valid_o      (prep_valid),
@@ -329,8 +331,32 @@ module tb_corr_prep;
     if (ring.voided[e.oldest%RingBlocks]) cover_report_void_slot++;
   endfunction
 
+  // Blocks lost in the scheduler, one at a time as the scheduler's pace
+  // allows. Each must come out once as a report of its own, in a visit's
+  // slot, and a reset drops the one waiting. Their numbers lie far from the
+  // ring's, so they never match an overwritten block.
+  block_t lost_q[$];
+  int lost_reports = 0;
+  bit lost_on = 1'b1;
+
   always @(posedge clk) begin
-    if (rst_n && overrun_valid) begin
+    lost_valid <= 1'b0;
+    if (!rst_n) begin
+      lost_q.delete();
+    end else if (lost_on && lost_q.size() == 0 && !lost_valid && $urandom_range(1999) == 0) begin
+      block_t b;
+      b = {8'hA5, 24'($urandom)};
+      lost_valid <= 1'b1;
+      lost_block <= b;
+      lost_q.push_back(b);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && overrun_valid && lost_q.size() > 0 && overrun_block === lost_q[0]) begin
+      void'(lost_q.pop_front());
+      lost_reports++;
+    end else if (rst_n && overrun_valid) begin
       if (report_q.size() == 0) begin
         fail($sformatf("overrun report %h without an overwritten block", overrun_block));
       end else begin
@@ -813,6 +839,7 @@ module tb_corr_prep;
     end
     part.code_split = (CodeAddrW + 1)'(16384);
     engine.part = part;
+    lost_on = 1'b0;
     run_throughput();
 
     $display("%0d cycles, %0d errors", cycle, errors);
@@ -857,6 +884,8 @@ module tb_corr_prep;
     require("reports of a slot void later", cover_report_void_slot, 3);
     require("late rounds", cover_late_round, 10);
     require("late rounds with a void slot", cover_late_void, 2);
+    require("lost posts reported", lost_reports, 20);
+    if (lost_q.size() != 0) fail($sformatf("lost post of block %h not reported", lost_q[0]));
     $display("  %-28s %0d", "overrun reports checked", reports_seen);
     if (reports_seen != reports_expected) fail("overrun reports missing");
     require("throughput takes", consumer_takes, 200);

@@ -263,6 +263,11 @@ sys_ring_overrun       the engine three rounds late behind a front end run
                        each client for each, the channels visited after the
                        overwrite lose the block with a span dump, and every
                        other dump equals the model
+sys_post_lost          a front end run faster than specified for long enough
+                       to fill the post queue: one ring-overrun event per
+                       lost block in both rings, a span dump in every
+                       channel for each, and every other dump equals the
+                       model
 =====================  ==========================================================
 
 At the top level the two clients take turns, so every search job captures
@@ -367,7 +372,8 @@ finds it full is dropped and reported as a ring overrun (see
 and a front-end period of 7,200 ps (1,055.7 cycles a block), the queue
 filled about 7,400 cycles after the switch in a run of the test with
 ``+fast_blocks=12``, when a post into a full queue still failed an
-assertion. ``sched_unit`` checks the dropped posts and their reports.
+assertion. ``sched_unit`` and ``sys_post_lost`` check the dropped posts and
+their reports.
 
 The bench's front-end period is 24,444 ps, 14 core cycles, unless
 ``+fe_period_ps`` sets another, and a test can change it at run time. So
@@ -423,6 +429,26 @@ block against bounds of 20 to 34 and 34 to 47, 1,881 dumps equal the model,
 188 are span dumps, and a dump whose epoch ended at the fast rate landed
 7,837 cycles after its last sample, past the 7,168 cycles that the
 specified rate allows.
+
+``sys_post_lost`` starts from the same 94 aligned full-rate channels and
+runs the front end at 7,200 ps for 12 blocks (``+fast_blocks``), so the
+posts outrun the rounds and some find the queue full. It checks that every
+event in the two rings is the same kind-4 event with a zero count, naming
+blocks in rising order from the fast stretch or the six blocks after it,
+and that at least one block was lost. Every span dump must be invalid and
+meet a lost block, no dump without the span flag may hold a sample of a
+lost block, and every other dump must equal the model's dump bit for bit.
+The epoch counts and landing times are checked as in ``sys_ring_overrun``,
+and every channel must dump valid epochs again after the last lost block.
+The test does not predict which blocks are lost, because that depends on
+the cycle at which each round ends. The 12 blocks take about 12,670
+cycles, in which at most four rounds of 3,196 cycles or more end, and the
+queue and the round in progress hold five more posts, so three or four
+posts are expected to be lost. The listed run (seed 702) simulates 208,332
+core cycles in about 17 s of one core (``dv/run_tests.py sys_post_lost``,
+one test of ``make test``). It loses blocks
+28, 29, 31 and 32, each of the 94 channels dumps one span, and 809 dumps
+equal the model.
 
 The 200-job runs take about 15 minutes each on a quiet machine, so they sit
 in ``dv/tests_long.list`` and run by ``make test-long``, outside CI, together

@@ -389,7 +389,7 @@ shared with other jobs.
   four-entry post queue first. A block post that finds the queue full is
   dropped, the channels skip that block as a span with their epochs dumped
   invalid, and the block is reported to both clients as a ring overrun
-  (`doc/scheduler.rst`). `sched_unit` checks the drop and its report. No
-  top-level test runs the front end fast enough to drop a post, and
-  `sys_ring_overrun` still overwrites the block of a round in progress with
-  a gap (see `doc/verification.rst`).
+  (`doc/scheduler.rst`). `sched_unit` and `sys_post_lost` check this.
+  `sys_ring_overrun` therefore still overwrites the block of a round in
+  progress with a gap to reach an overwritten block (see
+  `doc/verification.rst`).

@@ -580,6 +580,9 @@ module sx_corr_prep
   // decimated group three blocks before it. A slot that still holds b0 as
   // void means that a gap or restart took the block and the ingest has posted
   // its own event.
+  // We forget the last report once the fill is 2^31 blocks past it. No visit
+  // can then find those blocks overwritten, and a block number that returns
+  // after the 32-bit wrap is reported again.
   localparam int unsigned SlotW = $clog2(RingBlocks);
 
   block_t oldest_q;
@@ -587,6 +590,7 @@ module sx_corr_prep
   logic   overrun_valid_q;
   logic   reported_q;
   block_t reported_block_q;
+  block_t reported_behind;
 
   always_comb begin
     block_t oldest_behind;
@@ -622,9 +626,13 @@ module sx_corr_prep
       if (state_q == PrepPhase && !noop_q && overrun_q) begin
         reported_q <= 1'b1;
         reported_block_q <= oldest_q;
+      end else if (reported_behind[BlockW-1]) begin
+        reported_q <= 1'b0;
       end
     end
   end
+
+  assign reported_behind = fill_block_q - reported_block_q;
 
   assign overrun_valid_o = overrun_valid_q;
   assign overrun_block_o = reported_block_q;

@@ -299,7 +299,8 @@ module tb_corr_prep;
   endfunction
 
   // Overrun reports: b0 of a visit that finds it overwritten, unless the last
-  // report since reset named b0 or a block up to 15 blocks after it
+  // report since reset named b0 or a block up to 15 blocks after it. A report
+  // is forgotten once the block being filled is 2^31 or more blocks after it.
   bit reported = 1'b0;
   longint reported_block = 0;
   int reports_expected = 0;
@@ -310,6 +311,17 @@ module tb_corr_prep;
   int cover_report_void_slot = 0;
   int cover_late_round = 0;
   int cover_late_void = 0;
+  int cover_wrap_reports = 0;
+  int cover_returning_block = 0;
+
+  function automatic void forget_old_report();
+    if (reported && ((ring.fill - reported_block) & Mask32) >= Block32 / 2) reported = 1'b0;
+  endfunction
+
+  function automatic void show_fill();
+    fill_block = block_t'(ring.fill);
+    forget_old_report();
+  endfunction
 
   function automatic void expect_report(tb_expect e);
     if (!e.overwritten) return;
@@ -599,7 +611,7 @@ module tb_corr_prep;
     end
     blk_tag = ring.tag;
     blk_void = ring.voided;
-    fill_block = block_t'(ring.fill);
+    show_fill();
   endtask
 
   task automatic wait_drained(bit ports = 1'b1);
@@ -682,7 +694,7 @@ module tb_corr_prep;
     end
     blk_tag = ring.tag;
     blk_void = ring.voided;
-    fill_block = block_t'(ring.fill);
+    show_fill();
     ready_mode = ReadyAlways;
     visit_gap_percent = 0;
     for (int r = 0; r < 6; r++) begin
@@ -701,6 +713,94 @@ module tb_corr_prep;
     end
     wait_drained();
     cover_late_round++;
+  endtask
+
+  // Reports across the block wrap
+  // A late visit one ring behind the fill and a late decimated group, each
+  // visit twice, for every block from 20 blocks before the wrap to 20 after
+  // it. Every block is reported exactly once.
+  function automatic visit_t late_visit(longint block, bit decim);
+    visit_t v;
+    int m;
+    v = random_visit(ring, part);
+    v.init = 1'b0;
+    v.short_group = 1'b0;
+    v.cfg.decim = decim;
+    m = decim ? 4 : 1;
+    v.block = block_t'(block);
+    v.nco.next_block = block_t'(block - (m - 1));
+    return v;
+  endfunction
+
+  task automatic move_fill(longint fill);
+    ring.build(fill);
+    blk_tag = ring.tag;
+    blk_void = ring.voided;
+    show_fill();
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic start_clean();
+    wait_drained();
+    reset_now(0);
+    host_mode = HostIdle;
+    ready_mode = ReadyAlways;
+    visit_gap_percent = 0;
+    cross_check_on = 1'b0;
+    wait_drained();
+  endtask
+
+  task automatic expect_reports(int base, int count, string name);
+    wait_drained();
+    if (reports_seen - base != count) begin
+      fail($sformatf("%s: %0d overrun reports, expected %0d", name, reports_seen - base, count));
+    end
+  endtask
+
+  task automatic run_wrap_reports();
+    int base;
+    longint fill;
+    longint start;
+
+    start_clean();
+    base  = reports_seen;
+    start = Block32 - 20 + 15;
+    for (int step = 0; step < 40; step++) begin
+      fill = (start + step) & Mask32;
+      move_fill(fill);
+      for (int k = 0; k < 2; k++) begin
+        send_q.push_back(late_visit(fill - 15, 1'b0));
+        send_q.push_back(late_visit(fill - 15, 1'b1));
+      end
+      wait_drained();
+      cover_wrap_reports++;
+    end
+    expect_reports(base, 40, "blocks across the wrap");
+
+    // Same block number 2^32 blocks later, and up to 15 blocks before it.
+    // The fill passes through the far half of the range on the way, as a
+    // running ingest does. Just short of 2^31 blocks the old report still
+    // holds.
+    for (int k = 0; k < 16; k += 5) begin
+      longint first;
+      first = pick_fill(1'b0);
+      start_clean();
+      base = reports_seen;
+      move_fill(first);
+      send_q.push_back(late_visit(first - 15, 1'b0));
+      wait_drained();
+      move_fill(first + Block32 / 2 - 16);
+      send_q.push_back(late_visit(first - 15, 1'b0));
+      wait_drained();
+      move_fill(first + Block32 / 2);
+      move_fill(first + Block32 / 4 * 3);
+      move_fill(first - k);
+      send_q.push_back(late_visit(first - k - 15, 1'b0));
+      send_q.push_back(late_visit(first - k - 15, 1'b1));
+      wait_drained();
+      expect_reports(base, 2, $sformatf("block number back after the wrap (%0d before)", k));
+      cover_returning_block++;
+    end
   endtask
 
   // Worst case for latency and rate: a span, wrap in both windows, three
@@ -734,7 +834,7 @@ module tb_corr_prep;
     ring.build(pick_fill(1'b0));
     blk_tag = ring.tag;
     blk_void = ring.voided;
-    fill_block = block_t'(ring.fill);
+    show_fill();
     part.code_split = (CodeAddrW + 1)'(16384);
     engine.part = part;
     cross_check_on = 1'b1;
@@ -809,6 +909,7 @@ module tb_corr_prep;
       run_batch(index);
       if (index % 100 == 30) run_late_rounds();
     end
+    run_wrap_reports();
     part.code_split = (CodeAddrW + 1)'(16384);
     engine.part = part;
     run_throughput();
@@ -855,6 +956,8 @@ module tb_corr_prep;
     require("reports of a slot void later", cover_report_void_slot, 3);
     require("late rounds", cover_late_round, 10);
     require("late rounds with a void slot", cover_late_void, 2);
+    require("late blocks across the wrap", cover_wrap_reports, 40);
+    require("returning block numbers", cover_returning_block, 4);
     $display("  %-28s %0d", "overrun reports checked", reports_seen);
     if (reports_seen != reports_expected) fail("overrun reports missing");
     require("throughput takes", consumer_takes, 200);

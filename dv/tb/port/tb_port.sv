@@ -2053,6 +2053,7 @@ module tb_port;
           "overrun event",
           "overrun with ingest event",
           "overrun burst",
+          "overrun burst with ingest",
           "command",
           "code_access",
           "burst_shape",

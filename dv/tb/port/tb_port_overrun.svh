@@ -4,6 +4,7 @@
 localparam int unsigned OverrunBurst = 12;
 localparam int unsigned OverrunIngestSpacing = 60;
 localparam int unsigned OverrunPairGap = 40;
+localparam int unsigned EventQueueBound = 7;
 
 // A report names a block, and its record the block's first sample
 function automatic ingest_event_t overrun_event(block_t block);
@@ -92,6 +93,58 @@ task automatic overrun_burst();
   end
   overrun_valid = 1'b0;
   evt_valid = 1'b0;
+endtask
+
+// The queue's worst case: reports at the closest spacing behind the same two
+// pilot dumps and ingest event, and a new ingest event in the cycle after the
+// last one has left both event queues
+int unsigned event_queue_peak[2];
+int unsigned burst_ingest_events;
+
+function automatic void sample_event_queues();
+  int unsigned count[2];
+  count[0] = int'(dut.u_rec.g_event[0].u_event.count_q);
+  count[1] = int'(dut.u_rec.g_event[1].u_event.count_q);
+  for (int c = 0; c < 2; c++) begin
+    if (count[c] > event_queue_peak[c]) event_queue_peak[c] = count[c];
+  end
+endfunction
+
+function automatic bit ingest_free();
+  return !dut.u_rec.g_event[0].u_event.ingest_waiting_q &&
+      !dut.u_rec.g_event[1].u_event.ingest_waiting_q;
+endfunction
+
+task automatic overrun_burst_ingest();
+  event_queue_peak = '{0, 0};
+  burst_ingest_events = 0;
+  pace_step(0, 1'b0, ShortVisitCycles);
+  pace_step(0, 1'b1, 1);
+  for (int n = 0; n < OverrunBurst; n++) begin
+    block_t block;
+    block = $urandom;
+    for (int step = 0; step < OverrunSpacing; step++) begin
+      overrun_valid = step == 0;
+      overrun_block = block;
+      evt_valid = ingest_free();
+      if (evt_valid) begin
+        evt = ingest_event();
+        expect_event(evt);
+        burst_ingest_events++;
+      end
+      if (step == 0) begin
+        expect_event(overrun_event(block));
+      end
+      @(negedge clk);
+      sample_event_queues();
+    end
+  end
+  overrun_valid = 1'b0;
+  evt_valid = 1'b0;
+  repeat (100) begin
+    @(negedge clk);
+    sample_event_queues();
+  end
 endtask
 
 task automatic overrun_phase();
@@ -185,6 +238,33 @@ task automatic overrun_phase();
     expect_equal("overrun burst: every record read", 64'(expected_record[c].size()), 64'(0));
   end
   pass("overrun burst");
+
+  // The same burst with ingest events as fast as the queue takes them
+  fork
+    consume(0);
+    consume(1);
+    begin
+      overrun_burst_ingest();
+      drain_and_check(2000);
+    end
+  join
+  for (int c = 0; c < 2; c++) begin
+    read_reg(c, OffRingDrops, drops_after[c]);
+    expect_equal("overrun burst with ingest: no drop", 64'(drops_after[c]),
+                 64'(drops_before[c]));
+    expect_equal("overrun burst with ingest: every record read",
+                 64'(expected_record[c].size()), 64'(0));
+    if (event_queue_peak[c] > EventQueueBound) begin
+      fail($sformatf("client %0d event queue held %0d entries, bound %0d", c, event_queue_peak[c],
+                     EventQueueBound));
+    end
+  end
+  $display("overrun burst with ingest: %0d ingest events, event queue peak %0d and %0d",
+           burst_ingest_events, event_queue_peak[0], event_queue_peak[1]);
+  if (burst_ingest_events < 3) begin
+    fail($sformatf("only %0d ingest events during the burst", burst_ingest_events));
+  end
+  pass("overrun burst with ingest");
   b_delay = 6;
   aw_percent = 70;
   w_percent = 70;

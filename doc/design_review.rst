@@ -427,9 +427,13 @@ the design and the test that covers it. A run marked *not yet run* has not been 
        where :doc:`interface` gives six at most and two to spare. Eight
        entries still hold the case, with one to spare.
      - minor
-     - None yet.
-     - *not yet run*. The port bench sends 12 reports 10 cycles apart behind
-       two pilot dumps with no ingest event during the burst.
+     - The derivation holds, and no phase of the reports against the FIFO's
+       takes gives more than seven. :doc:`interface` now gives seven entries
+       at most and one to spare, and the queue keeps eight.
+     - ``port_unit`` (12 reports 10 cycles apart behind two pilot dumps and
+       an ingest event, with a new ingest event in the cycle after the last
+       one has left both event queues, every record read in order at both
+       clients, no drop, and each queue's count at seven at most).
    * - 38
      - The engine reports block 1,000 as overwritten. About 3.7 hours later
        the engine is late again and a visit finds block ``1,000 + 2^31 + 16``
@@ -440,5 +444,15 @@ the design and the test that covers it. A run marked *not yet run* has not been 
        3, and no drop is counted. The documents also leave open what the rule
        compares with before the first report after a reset.
      - minor
-     - None yet.
-     - *not yet run*.
+     - The preparation compares the unsigned difference, so the case above
+       is reported. A report is lost when a block number 0 to 15 blocks
+       before the last block reported comes round again 2^32 blocks (about
+       7.5 hours) later with no report in between. The preparation now
+       forgets the last report once the block being filled is 2^31 or more
+       blocks after it, and after a reset no block counts as reported
+       (:doc:`engine`, step 5 of a visit).
+     - ``corr_prep_unit`` (late full-rate and decimated visits of every block
+       from 20 before the wrap to 20 after it, one report each, and block
+       numbers 0, 5, 10 and 15 blocks before the last report coming round
+       again, each reported, with the report still held 2^31 - 1 blocks
+       on).

@@ -237,20 +237,31 @@ engine takes these steps in order.
    covers. Otherwise the visit computes nothing and
    advances the channel across ``b0`` to ``b1`` as a span.
 
-   When ``b0`` lies more than 14 blocks behind the block being filled, the
-   engine came too late and the ring has overwritten the block, or is about
-   to. The preparation then reports ``b0`` to the client ports
-   (``overrun_valid_o`` and ``overrun_block_o`` of ``sx_corr``), which post a
-   ring overrun event to both clients. Every visit of a late round finds its
-   blocks overwritten, so ``b0`` is reported only when it is later than the
-   last block reported since reset, and a block up to 15 blocks older than
-   that one counts as reported. A late full-rate round therefore reports its
-   block once, and a decimated group whose ``b0`` lies three blocks before a
-   block already reported adds no report. A ``b0`` whose slot still holds it
-   (tag ``b0[11:4]``) with the void flag set is not reported, because a gap or
+   When ``b0`` lies more than 14 blocks behind the block being filled (and
+   less than 2^31, in the unsigned 32-bit difference), the engine came too
+   late and the ring has overwritten the block, or is about to. The
+   preparation then reports ``b0`` to the client ports (``overrun_valid_o``
+   and ``overrun_block_o`` of ``sx_corr``), which post a ring overrun event
+   to both clients. Every visit of a late round finds its blocks overwritten,
+   so ``b0`` is not reported when the last block reported lies 0 to 15 blocks
+   after it (unsigned 32-bit difference). A late full-rate round therefore
+   reports its block once, and a decimated group whose ``b0`` lies three
+   blocks before a block already reported adds no report. After a reset no
+   block counts as reported. A ``b0`` whose slot still holds it (tag
+   ``b0[11:4]``) with the void flag set is not reported, because a gap or
    restart took that block and the ingest has posted its own event. Each
    report comes from one visit's preparation, so two reports are at least 10
    cycles apart.
+
+   Block numbers wrap after 2^32 blocks, about 7.5 hours, so the same number
+   can come round again in a later late episode. The preparation therefore
+   forgets the last report once the block being filled is 2^31 or more blocks
+   after it. While the fill is 2^31 to 2^32 - 1 blocks after the last
+   report, none of the 16 blocks that the report covers lies 15 to 2^31 - 1
+   blocks behind the fill, so forgetting it there changes no other decision.
+   For example, after a report of block 1,000, a visit of block
+   ``1,000 + 2^32`` (block 1,000 again) made while block ``1,015 + 2^32`` is
+   filled is reported.
 6. *Compute.* Otherwise the ``M`` samples are correlated as above.
 7. *Writeback.* Unless the visit was a no-op, ``nb = b1 + 1``. The phase and
    frequency are advanced for a computed visit, and the state is written

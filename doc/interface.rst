@@ -689,8 +689,9 @@ bits        field
             reported
 ==========  ==================================================================
 
-A ring overrun event (kind 4) names a block that the engine reached after the
-ring had overwritten it, and the block is treated as void, as for a gap.
+A ring overrun event (kind 4) names a block that the engine reached too late,
+more than 14 blocks behind the block being filled, so that the ring has
+overwritten it or is about to. The block is treated as void, as for a gap.
 :doc:`engine` says which visits report a block (step 5 of a visit). For
 example, a visit of block 985 prepared while block 1000 is being filled
 reports sample index 985 x 256 = 252,160, with a zero count.
@@ -743,16 +744,19 @@ behind the dumps and events of one visit.
 An ingest event enters the event queue only while no other ingest event of
 the client waits there, so the ingest never holds more than one entry.
 Overrun reports come at least 10 cycles apart. In the worst case a report
-arrives as the FIFO begins to store a record, behind two dumps of two records
-and an ingest event, and moves 48 cycles later. By then the reports of cycles
-0, 10, 20, 30 and 40 and the ingest event fill six entries. From then on the
-FIFO takes an event every eight cycles while reports come every ten, so the
-queue shrinks, and a new ingest event taken as soon as the previous one
-leaves holds it at six at most. Dumps that arrive during a burst of reports
-come from computed visits, which hold the engine for 34 cycles each, so they
-slow the reports more than they add to the queue. Eight entries therefore
-hold every report with two to spare, and ``sx_port_event`` asserts that a
-report never finds the queue full. The dump budget above counts one event
+arrives in cycle 0 as the FIFO begins to store a record, behind an ingest
+event and two dumps of two records, and a new ingest event enters in the
+cycle after each one leaves. The FIFO takes the first ingest event in cycle
+8, the dumps in cycles 16 to 40 and the report of cycle 0 in cycle 48, and
+the second ingest event, which entered in cycle 9, in cycle 56. In cycle 60
+the queue holds the reports of cycles 10 to 60 and the third ingest event,
+seven entries. From then on the FIFO takes an entry every eight cycles
+while reports come every ten and one ingest event waits, so the queue stays
+at seven at most. Dumps that arrive during a burst of reports come from
+computed visits, which hold the engine for 34 cycles each, so they slow the
+reports more than they add to the queue. Eight entries therefore hold every
+report with one to spare, and ``sx_port_event`` asserts that a report never
+finds the queue full. The dump budget above counts one event
 ahead of the dumps. A burst of overrun reports, which only a late engine
 brings, can hold dumps back further, and a dump that then finds its queue
 full is dropped and counted.

@@ -85,9 +85,10 @@ bench             scope
                   latch against the model
 ``corr_prep``     the engine's preparation stage (span advance, commands, short
                   visits, windows), and the ring overrun report of every
-                  overwritten block, in random visits and in late rounds of
-                  full-rate and decimated visits, against the once-per-block
-                  rule
+                  overwritten block, in random visits, in late rounds of
+                  full-rate and decimated visits and in late blocks across
+                  the 32-bit block wrap, against the once-per-block rule, and
+                  block numbers that come round again 2^32 blocks later
 ``sched``         ``sx_sched``; the bench plays the engine and checks admission,
                   rounds, pending bits, control-word ownership, generations, moves
                   with their short visits, read-modify-writes, and the tick
@@ -108,8 +109,11 @@ bench             scope
                   500-cycle write responses, every record checked in order;
                   ring overrun reports alone, up to three cycles from an
                   ingest event, and 12 of them 10 cycles apart behind two
-                  pilot dumps, every event record checked in order at both
-                  clients with cause 3 and ``irq_o``
+                  pilot dumps, once with an ingest event entering each time
+                  the last one has left both event queues, every event record
+                  checked in order at both clients with cause 3 and
+                  ``irq_o``, and the event queues' peak at seven entries at
+                  most
 ``regs_header``   every constant of ``sw/include/sx_regs.h`` against the RTL
                   packages, through DPI-C
 ``ingest``        ``sx_ingest``; rings, counter, gaps, posts, events, resets
@@ -357,8 +361,10 @@ maximal job, and client 0's share of search time was 0.506 against 0.5.
 
 ``sys_ring_overrun`` covers the ring-overrun event. Within the
 specification the engine cannot fall far enough behind to meet an
-overwritten block by itself. A block is overwritten once the ingest fills
-the block 15 after it (12 after the last block of a decimated group), but the
+overwritten block by itself. The engine counts a block as overwritten once
+it lies more than 14 blocks behind the block being filled, that is once the
+ingest fills the block 15 after it (12 after the last block of a decimated
+group, whose ``b0`` lies three blocks before that one), but the
 scheduler queues only four posts, so while no post is lost the round in
 progress is at most five blocks behind the block being filled. A front end
 run faster than the engine only fills that queue, and a post that finds it
@@ -1063,12 +1069,15 @@ BOC(1,1) replica, so ``sx_cover_signal`` is bound into the bench's control
 interface and counts a shape once a closed-loop channel of that shape has
 passed the ``trk_pullin`` checks.
 
-The ring overrun of the Errors table is covered only by its first half. The
-engine treats a block that the ring overwrote as void (``RingOverrun``, hit
-in ``overflow_short`` and ``corr_unit`` when a posted block is overwritten
-before its visit), but no RTL path posts the ingest event of kind 4 that
-:doc:`interface` lists for it, so there is no point and no test for its
-report to the clients. The new test ``search_handover_cancel`` cancels six
+The ring overrun of the Errors table has two halves. The engine treats a
+block that the ring overwrote as void (``RingOverrun``, hit in
+``overflow_short`` and ``corr_unit`` when a posted block is overwritten
+before its visit). The preparation also reports the block, and the ports
+post it to both clients as the event of kind 4 that :doc:`interface` lists.
+The report has no point of its own in this table. It is checked by
+``corr_prep_unit`` (the once-per-block rule, across the 32-bit block wrap
+too), ``port_unit`` (the event records and cause 3) and
+``sys_ring_overrun`` (the whole path). The new test ``search_handover_cancel`` cancels six
 detecting hand-over jobs before the first command, among the reads, among
 the writes and just before the enable, and checks the command log, the undo
 of every write made, the first step not issued in the record and the

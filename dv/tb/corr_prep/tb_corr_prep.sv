@@ -609,7 +609,7 @@ module tb_corr_prep;
         default: ;
       endcase
     end
-    blk_tag = ring.tag;
+    blk_tag  = ring.tag;
     blk_void = ring.voided;
     show_fill();
   endtask
@@ -692,7 +692,7 @@ module tb_corr_prep;
       ring.voided[(fill-15)%RingBlocks] = 1'b1;
       cover_late_void++;
     end
-    blk_tag = ring.tag;
+    blk_tag  = ring.tag;
     blk_void = ring.voided;
     show_fill();
     ready_mode = ReadyAlways;
@@ -734,7 +734,7 @@ module tb_corr_prep;
 
   task automatic move_fill(longint fill);
     ring.build(fill);
-    blk_tag = ring.tag;
+    blk_tag  = ring.tag;
     blk_void = ring.voided;
     show_fill();
     repeat (4) @(posedge clk);
@@ -832,7 +832,7 @@ module tb_corr_prep;
   task automatic run_throughput();
     int taken;
     ring.build(pick_fill(1'b0));
-    blk_tag = ring.tag;
+    blk_tag  = ring.tag;
     blk_void = ring.voided;
     show_fill();
     part.code_split = (CodeAddrW + 1)'(16384);

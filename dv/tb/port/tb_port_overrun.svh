@@ -250,13 +250,16 @@ task automatic overrun_phase();
   join
   for (int c = 0; c < 2; c++) begin
     read_reg(c, OffRingDrops, drops_after[c]);
-    expect_equal("overrun burst with ingest: no drop", 64'(drops_after[c]),
-                 64'(drops_before[c]));
-    expect_equal("overrun burst with ingest: every record read",
-                 64'(expected_record[c].size()), 64'(0));
+    expect_equal("overrun burst with ingest: no drop", 64'(drops_after[c]), 64'(drops_before[c]));
+    expect_equal("overrun burst with ingest: every record read", 64'(expected_record[c].size()),
+                 64'(0));
     if (event_queue_peak[c] > EventQueueBound) begin
-      fail($sformatf("client %0d event queue held %0d entries, bound %0d", c, event_queue_peak[c],
-                     EventQueueBound));
+      fail($sformatf(
+           "client %0d event queue held %0d entries, bound %0d",
+           c,
+           event_queue_peak[c],
+           EventQueueBound
+           ));
     end
   end
   $display("overrun burst with ingest: %0d ingest events, event queue peak %0d and %0d",

@@ -433,7 +433,10 @@ the design and the test that covers it. A run marked *not yet run* has not been 
      - ``port_unit`` (12 reports 10 cycles apart behind two pilot dumps and
        an ingest event, with a new ingest event in the cycle after the last
        one has left both event queues, every record read in order at both
-       clients, no drop, and each queue's count at seven at most).
+       clients, no drop, and each queue's count at seven at most). The
+       bench's first report finds less ahead of it than the worst case, so
+       the queues peak at five and three entries (``make test``,
+       ``port_unit``).
    * - 38
      - The engine reports block 1,000 as overwritten. About 3.7 hours later
        the engine is late again and a visit finds block ``1,000 + 2^31 + 16``

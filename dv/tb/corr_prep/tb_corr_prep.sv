@@ -716,7 +716,7 @@ module tb_corr_prep;
   endtask
 
   // Reports across the block wrap
-  // A late visit one ring behind the fill and a late decimated group, each
+  // A late visit 15 blocks behind the fill and a late decimated group, each
   // visit twice, for every block from 20 blocks before the wrap to 20 after
   // it. Every block is reported exactly once.
   function automatic visit_t late_visit(longint block, bit decim);

@@ -584,6 +584,9 @@ module sx_corr_prep
   // void means that a gap or restart took the block and the ingest has posted
   // its own event. A block whose post the scheduler lost goes out in the
   // slot of the next visit that has no report of its own.
+  // We forget the last report once the fill is 2^31 blocks past it. No visit
+  // can then find those blocks overwritten, and a block number that returns
+  // after the 32-bit wrap is reported again.
   localparam int unsigned SlotW = $clog2(RingBlocks);
 
   block_t oldest_q;
@@ -596,6 +599,7 @@ module sx_corr_prep
   logic   own_report;
   logic   lost_report;
   block_t report_block_q;
+  block_t reported_behind;
 
   always_comb begin
     block_t oldest_behind;
@@ -641,7 +645,10 @@ module sx_corr_prep
         reported_q <= 1'b1;
         reported_block_q <= oldest_q;
         report_block_q <= oldest_q;
-      end else if (lost_report) begin
+      end else if (reported_behind[BlockW-1]) begin
+        reported_q <= 1'b0;
+      end
+      if (lost_report) begin
         report_block_q <= lost_block_q;
       end
 
@@ -654,6 +661,8 @@ module sx_corr_prep
       end
     end
   end
+
+  assign reported_behind = fill_block_q - reported_block_q;
 
   assign overrun_valid_o = overrun_valid_q;
   assign overrun_block_o = report_block_q;

@@ -122,9 +122,8 @@ suite again. A test in
 `dv/known_issues.list` is merged only when it passes, and any other test
 without data fails `make coverage`. `make coverage TESTS="a b"` runs just
 those tests instrumented and reports on them alone. CI runs `make formal`
-and `make gls` beside `make test`, and with the counters a quiet CI run is
-estimated at 55 to 60 minutes, which `doc/verification.rst` derives from
-instrumented and plain runs of three benches. `make test-long`
+and `make gls` beside `make test`. The last `.ci/run` took 80 min 41 s on
+eight cores (see the known issues). `make test-long`
 runs the top-level search fairness tests of `dv/tests_long.list`, which aim
 at 200 victim jobs. They take 10 to 15 minutes each and stay outside CI, and
 `make test` runs the cancelling-flooder test for 25 victim jobs with the same
@@ -168,16 +167,17 @@ row of the table below.
 | C/N0 against the model with the power sum past 46 bits (normalization shift of 4 to 12 bits) | within 0.1 dB | bit-exact inputs, 0.1 dB | `make test` (loop_unit) |
 | code-phase error of four closed-loop channels at 45 dB-Hz with the 15 MHz band limit, 12 ms after pull-in, RMS and worst, BOC(1,1) and BPSK(1) | 0.00004 and 0.00009 chip, 0.00747 and 0.01240 chip | a figure, not a target | `make test` (sys_code_error_boc, sys_code_error_bpsk) |
 | lost intervals with the loop intake held, owner and other client | 17 counted, cause 10 and 3 flagged records for the owner, nothing for the other client | as many as the scoreboard derives | `make test` (rel_lost_overrun) |
+| ring overrun events of a gap that overwrites the block of a round in progress, and of block posts lost to a front end run faster than specified | one kind-4 event per overwritten block in both rings, cause 3 at both clients, every overlapping dump invalid and none shortened; 4 lost posts, each reported once in both rings | as specified | `make test` (sys_ring_overrun, sys_post_lost) |
 | victim's share of search time at the top level, small detecting jobs against a non-detecting flooder, weights 1:1 | 0.506 over one job of each client (200 jobs not reached) | 0.500 within 5% over 200 jobs | `make test` (sys_search_detect) |
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst setup slack before placement at the slow corner, whole block | -67.8 ps (inside `sx_sched`) and +166.6 ps (inside `sx_search`), both below the target, every other unit +286.8 ps or more inside and every path between units +784.5 ps or more, on 341b7ca (not yet rerun since the scheduler's and the search engine's timing changes) | +175 ps | `make synth` |
+| worst setup slack before placement at the slow corner, whole block | +226.6 ps (the manager's `m_bvalid_i` input to the issue pointer), every unit +267.0 ps or more inside and every path between units +472.7 ps or more, on 9fd2be3 (see below) | +175 ps | `make synth` |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +255.0 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc`, `make synth SYNTH_UNIT=sx_search`, `make synth SYNTH_UNIT=sx_sched` |
-| RTL line and branch coverage, and cover points hit | not yet measured on this release's RTL (98.5% of 2,808 points before the measurement tick and this release's changes) | 90%, every cover point | `make coverage` after `make test` |
+| RTL line and branch coverage, and cover points hit | 98.9% (3,371 of 3,410 points, 49 points excluded with reasons), 97 of 97 cover points | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job, and its wait bound (while a client waits, the other client's charges stay below its quantum and one maximal job) at 6-bit costs and 15-bit deficits, with both bounds reached in a cover run at 3-bit costs | 7 of 7 proved, unbounded, and 4 of 4 cover statements reached | all proved | `make formal` |
 | search round robin's wait bound at the full size (36-bit deficits, 27-bit costs) | proved, unbounded (k=2), in 481 s | proved | `make formal-full` |
-| planted faults, 81 rows (ingest 10, corr 12, sched 11, port 21, disc 9, loop 9, search 9) | see the CI run below | all killed or proved equivalent, at most two waived | `make mutants` |
+| planted faults, 81 rows (ingest 10, corr 12, sched 11, port 21, disc 9, loop 9, search 9) | 75 killed, 4 proved equivalent (M03, M06, M62, M79), 2 waived (M17, M23) | all killed or proved equivalent, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
 | two-client top-level test and a reset from X on the synthesized whole block | 2 of 2 pass (12 dumps of both clients compared with the model, every control output known from reset on) | all pass | `make gls-top` |
 
@@ -217,31 +217,45 @@ except where a row says otherwise.
 ring macros) through the whole ASAP7 flow: every net routed, no router DRC
 violation, and no setup or hold violation at the slow and fast corners (worst
 setup slack +423 ps), on an earlier release of the RTL. `make pnr
-PNR_UNIT=sx_sched` has not finished in two attempts (see the known issues).
-No other unit has been laid out.
+PNR_UNIT=sx_loop` laid out the loop engine whole on 9134d12 in 2 h 54 min,
+with the loop RTL of this release. Every net is routed with no router DRC
+violation, and setup is met at both corners, but hold fails at the fast
+corner. `make pnr-report PNR_UNIT=sx_loop` gives the row below. `make pnr
+PNR_UNIT=sx_sched` has not finished in two attempts (see the known issues),
+and `sx_disc`, `sx_corr`, `sx_search` and `sx_port` have not been laid out.
+
+| unit | die | cells | area | utilization | setup slow | hold slow | setup fast | hold fast | router DRC | unrouted nets | peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| sx_loop | 140.6 x 140.6 um | 46,752 cells, 6 macros | 8,118 um^2 | 42.3% | +207.6 ps | +51.8 ps | +490.7 ps | -50.4 ps | 0 | 0 | 16.0 GB (detailed route) |
 
 `make synth` synthesizes the whole block `sx_top` with the same constraints
-and keeps the large modules as hierarchy. One run on the RTL of this release
-(341b7ca, with the discriminator timing change c34e9f3) took 1 h 19 min and
-3.3 GB at most, on a machine loaded by other jobs. It gave 518,731 standard
-cells, 74,145 flops, 724 replica flops, 92 macros and 172,883 um^2 with the
-macros, before driver sizing. The script splits each figure by unit from the
-instance names and reports the worst path between two flops or macros of a
-unit and the worst path into it from the other units. `sx_ingest`,
-`sx_sched`, `sx_loop` and the top module of `sx_disc` fall below the flow's
-keep size and are flattened into the top level, so only their named cells
-count for them and the top level keeps the other 30,337 cells. The flattened
-units still have their flops and macros named, so their paths are complete.
+and keeps the large modules as hierarchy. The run on 9fd2be3, which has this
+release's timing changes of the scheduler and the search engine and the
+ring-overrun event but not the report of lost block posts (a register and a
+one-entry hold in `sx_sched_round` and `sx_corr_prep`) or the overrun
+report's wrap rule, took 2 h 33 min and 3.3 GB at most on a machine shared
+with a layout and the test suite. It gave 528,947 standard cells, 75,610 flops, 724 replica
+flops, 92 macros and 174,135 um^2 with the macros, before driver sizing.
+Every path has at least +175 ps of setup slack before placement at the slow
+corner. The worst is +226.6 ps, from the manager's `m_bvalid_i` input to the
+record port's issue pointer, and the worst inside a unit is +267.0 ps in
+`sx_disc`. The script splits each figure by unit from the instance names
+and reports the worst path between two flops or macros of a unit and the
+worst path into it from the other units. `sx_ingest`, `sx_sched`, `sx_loop`
+and the top module of `sx_disc` fall below the flow's keep size and are
+flattened into the top level, so only their named cells count for them and
+the top level keeps the other 29,987 cells. The flattened units still have
+their flops and macros named, so their paths are complete.
 
 | unit | cells | flops | macros | replica flops | area with macros | worst path inside | worst path from the other units |
 |---|---|---|---|---|---|---|---|
-| sx_ingest | 2,226 (named) | 1,830 | 6 fakeregfile_128x64 | 0 | 2,406 um^2 | +407.0 ps, raw write address to the sample counter | +1,283.0 ps, engine visit to a raw ring read enable |
-| sx_sched | 31,951 (named) | 5,974 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | 11,740 um^2 | -67.8 ps, command owner to the budget's phase count | +784.5 ps, engine tick word to the tick store |
-| sx_corr | 132,876 | 16,472 | 16 fakeram7_2048x39 | 352 | 72,192 um^2 | +368.6 ps, span rate copy to a span product | +888.7 ps, partition to the code memory request |
-| sx_disc | 95,200 (named) | 13,849 | 27 fakeregfile_128x64 | 298 | 20,602 um^2 | +286.8 ps, update run state to the first CORDIC stage | +911.8 ps, engine dump to an intake slot |
-| sx_loop | 32,079 (named) | 6,343 | 6 fakeregfile_128x64 | 0 | 6,712 um^2 | +389.3 ps, summed frequency to a multiplier operand | +1,186.5 ps, divider request of the discriminator to the loop state |
-| sx_search | 142,118 | 20,027 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | 48,408 um^2 | +166.6 ps, queue state to the round robin's spend cost | +914.3 ps, sample counter to the hand-over block |
-| sx_port | 51,944 | 9,650 | 2 fakeregfile_128x64 | 0 | 8,068 um^2 | +560.3 ps, response ID to the ring write pointer | +1,010.7 ps, lost-interval client to a LOST_INTERVALS count |
+| sx_ingest | 2,226 (named) | 1,830 | 6 fakeregfile_128x64 | 0 | 2,406 um^2 | +346.9 ps, a decimation position to the sample counter | +1,239.3 ps, engine visit to a decimated ring read enable |
+| sx_sched | 31,302 (named) | 6,136 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | 11,725 um^2 | +339.2 ps, last posted block to a tick batch index | +472.7 ps, a client's tick state in the port to a tick batch index |
+| sx_corr | 133,845 | 16,539 | 16 fakeram7_2048x39 | 352 | 72,281 um^2 | +368.6 ps, span rate copy to a span product | +767.5 ps, partition to the code memory request |
+| sx_disc | 95,534 (named) | 13,849 | 27 fakeregfile_128x64 | 298 | 20,629 um^2 | +267.0 ps, update run state to the first CORDIC stage | +914.2 ps, engine dump to an intake slot |
+| sx_loop | 32,281 (named) | 6,343 | 6 fakeregfile_128x64 | 0 | 6,744 um^2 | +432.7 ps, summed frequency to a multiplier operand | +935.7 ps, divider request of the discriminator to the loop's step |
+| sx_search | 142,202 | 20,121 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | 48,435 um^2 | +357.8 ps, queue state to queue state | +897.0 ps, a job from the port to the queue's job store |
+| sx_port | 61,570 | 10,792 | 2 fakeregfile_128x64 | 0 | 9,171 um^2 | +367.4 ps, write response take to the ring write pointer | +819.1 ps, a channel's enable bit to a register read |
 
 `make gls-top` simulates the netlist of `make synth`. Yosys first flattens
 the platform's cell models into it, because Verilator spends most of its
@@ -314,12 +328,19 @@ shared with other jobs.
   124 never enabled, because its induction step at full width did not
   finish in 17 minutes. The asynchronous FIFO proof starts from one reset,
   so a front-end reset alone in mid-run is covered by simulation only.
-- The coverage figure predates the measurement tick and this release's
-  changes. `make coverage` runs in CI on the data of `make test`, and the
-  known-issue tests that fail are left out of it.
-- The hand-over tests, `sys_search_detect` and the code-error runs take 4 to
-  8 minutes of one core each, because every search job at the top level
-  captures an 8 ms snapshot.
+- The coverage figure comes from the data of the last `make test` run
+  before this release's final commit (0e90183). In that run `make coverage`
+  failed, because four exclusions still named the lines that their defaults
+  had left. Its report with the exclusions corrected (68d0c79) gives the
+  figure above. Three excluded defaults of state cases show as hit. The
+  counters also record the evaluations before reset, where the state flops
+  still hold their random initial values.
+- `.ci/run` took 80 min 41 s on 0e90183, against the 60 minutes aimed at,
+  with the timing reports of a whole-block synthesis running beside it. The
+  top-level tests that capture search snapshots (the hand-over, detection,
+  cancel and code-error runs, and the two 25-job fairness runs at about
+  18 minutes each) take 7 to 18 minutes of one core each with the counters,
+  and the 81 planted faults took 34 minutes.
 - Unit timing before placement moves between runs by several hundred ps on
   paths whose RTL did not change. The CORDIC direction and the ε product of
   `sx_disc` gave +192.4 and +212.1 ps in the `make synth-units` run of
@@ -338,52 +359,37 @@ shared with other jobs.
   of the report, which reach +503.0 and +505.6 ps. `sx_corr` keeps 32 kept
   copies of the carrier rate that the report does not count, because
   synthesis names them after the wires they drive.
-- The whole block misses the 175 ps margin before placement in the `make
-  synth` run of 341b7ca. Inside `sx_sched` the command owner reached the
-  budget's phase counts at -67.8 ps (16 endpoints, -433.7 ps in total), and
-  the same path had +306.2 ps in `sx_sched` alone. In the whole block the
-  unit is flattened into the top level, and the path started with a ripple
-  of nine majority cells there. The executor now registers each client's
-  quota check and leaves the owner only a select, and the budget steps its
-  phase counts from values formed ahead from their flops. In `make synth
-  SYNTH_UNIT=sx_sched` on 54dab27 the phase counts had +781.3 ps, and the
-  unit's worst path was the engine's tick word into the tick store
-  (+359.7 ps), so the scheduler now registers the tick latch on entry. On
-  ffc5d54 the same target gives the phase counts +676.0 ps and the unit
-  +625.2 ps (a client's phase counts to its rebalancer's balance compare).
-  The whole block has not been rerun on that RTL. Inside
-  `sx_search` the queue state reached the round robin's spend cost at
-  +166.6 ps (-26.5 ps on the RTL before the carry-select adds). The queue
-  now keeps its head's price in a register for that add, and the whole
-  block has not been synthesized again since. The worst
-  hold slack is -49.8 ps on ideal clocks, which the layout flow repairs
-  after clock tree synthesis.
-  The run's RTL predates two small fixes of this release in `sx_port_axi`
-  (a restart request in the cycle of the restart) and `sx_search_wdrr` (the
-  pay-off rule). `make gls-top` simulates the netlist of that run.
+- The whole-block figures of `make synth` come from 9fd2be3, before the
+  report of lost block posts and the overrun report's wrap rule, which add a
+  few registers to `sx_sched_round` and `sx_corr_prep`. The netlist of
+  `make gls-top` is older still (341b7ca), before this release's timing
+  changes, the ring-overrun event and two small fixes in `sx_port_axi` and
+  `sx_search_wdrr`, and has not been simulated again.
 - The whole-block netlist runs only `two_client_dumps` in `make gls-top`.
   At about 1,470 core cycles a second, `bpsk_boc_e2e` (2.43 M cycles) would
   take about 28 minutes and has not been run on it. The Verilator build
   needs 12 GB, so it cannot run beside a layout on a 24 GB machine.
-- Only the sample ingest has been laid out. The constraints now refer the
-  core ports to virtual clocks that carry the insertion delay of a unit's
-  clock tree (445 ps slow, 305 ps fast, measured on the tree of `sx_sched`),
-  so hold at the ports is judged against the neighbours' trees. With that,
-  `make pnr PNR_UNIT=sx_sched` (60,057 cells after buffering, 44.6%
-  utilization) passed clock tree synthesis and global route with no
-  overflow, at +2.5 ps setup at the slow corner and -7.5 ps hold at the fast
-  corner (35 endpoints, mostly outputs, before detailed route's repair), and
-  was killed for lack of memory in detailed route at 16.97 GB, with other
-  jobs beside it. Detailed route was started again from that global route
-  (the scheduler's RTL differs from it in assertions only, which synthesis
-  leaves out) and was stopped after 60 minutes at 20% of its first pass,
-  with 14.1 GB in use and no violation so far, because it and the other
-  jobs of the machine had run out of memory. Both attempts predate the
-  scheduler's timing changes of 54dab27 and ffc5d54. The layout of
-  `sx_sched` needs the machine to itself for detailed route. A single
-  latency per clock is pessimistic by about 140 ps for hold at the fast
-  corner's outputs and the slow corner's inputs. `make pnr-report` has not
-  yet read a finished layout.
+- Only the sample ingest meets every layout check. The first layout of
+  `sx_loop` (`make pnr PNR_UNIT=sx_loop`) fails hold at the fast corner. An
+  STA query of its routed database, outside the make targets, finds 563
+  outputs at up to -50.4 ps and 120 flop and macro endpoints at up to
+  -13.2 ps (a register file's write data). The outputs fail because the
+  virtual clock that captures them carries the slow corner's insertion delay
+  of 445 ps at the fast corner too, where the unit's own tree is about
+  160 ps, so the neighbour's capture is taken about 140 ps late. The flow's
+  last hold repair runs after global route, where the worst hold slack was
+  -0.7 ps, and detailed route's wiring moved the internal endpoints to
+  -13.2 ps. `sx_disc`, `sx_corr`, `sx_search` and `sx_port` have not been
+  laid out.
+  `make pnr PNR_UNIT=sx_sched` has had two attempts, both on RTL before the
+  scheduler's timing changes of 54dab27 and ffc5d54. The second (60,057
+  cells after buffering, 44.6% utilization) passed clock tree synthesis and
+  global route with no overflow, at +2.5 ps setup at the slow corner and
+  -7.5 ps hold at the fast corner, and was killed for lack of memory in
+  detailed route at 16.97 GB with other jobs beside it. Detailed route
+  started again from that global route was stopped after 60 minutes at 20%
+  of its first pass. Detailed route of a unit this size needs the machine to
+  itself (16.0 GB for `sx_loop`).
 - The engine cannot fall far enough behind to meet an overwritten block by
   itself. A front end run faster than specified fills the scheduler's
   four-entry post queue first. A block post that finds the queue full is

@@ -46,6 +46,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
 
+# Hold repair margin
+# The last hold repair runs after global route, and detailed routing then
+# moves hold slack by some picoseconds, so we repair hold to 25 ps.
+export HOLD_SLACK_MARGIN ?= 25
+
 # Layout of one unit at a time
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

@@ -101,14 +101,14 @@ module sx_loop_cn0
   sx_loop_log u_log_quot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .value_i(quot_q | 32'd1),
+      .value_i(quot_q),
       .log_o  (log_quot)
   );
 
   sx_loop_log u_log_chips (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .value_i(32'(value_i[VKd][19:0]) | 32'd1),
+      .value_i(32'(value_i[VKd][19:0])),
       .log_o  (log_chips)
   );
 

@@ -1,5 +1,6 @@
 // Search result records, type 4. The finished job goes first, then records of
-// cancelled queued jobs. Hand-over channels leave here relative to the client.
+// cancelled queued jobs. Hand-over channels leave here relative to the client,
+// and a job without a hand-over names channel 0.
 
 `include "sx_assert.svh"
 
@@ -32,7 +33,11 @@ module sx_search_result
   function automatic logic [RecordW-1:0] pack(search_rec_t r, chan_t split);
     logic [RecordW-1:0] d;
     chan_t relative;
-    relative = r.client ? r.chan - split : r.chan;
+    if (!r.handover) begin
+      relative = '0;
+    end else begin
+      relative = r.client ? r.chan - split : r.chan;
+    end
     d = '0;
 
     // Word 0: flags, slot and hand-over outcome

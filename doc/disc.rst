@@ -63,8 +63,9 @@ Interval rules
 ~~~~~~~~~~~~~~
 
 ``K`` is ``trk.coh_k`` (a value of 0 counts as 1) and ``o`` is
-``trk.coh_offset``. A dump of channel ``c`` with epoch count ``e`` and
-generation ``g`` is handled as follows:
+``trk.coh_offset``. ``K`` and ``o`` are those of the dump being handled. A
+dump of channel ``c`` with epoch count ``e`` and generation ``g`` is handled as
+follows:
 
 #. A dump of a channel whose ``enabled_i`` bit is low is dropped.
 #. If an interval is open with generation ``g`` and ``e - s < K`` (32-bit
@@ -459,22 +460,8 @@ after. The gain correction of ``peak_env`` takes three stages in the same
 way. Both results settle long before they are read, so the update still takes
 73 cycles.
 
-``make synth-units`` synthesizes the unit alone and times it at the slow
-corner before placement:
-
-=====================  ==================================================
-figure                 value
-=====================  ==================================================
-cells                  91,959
-flops                  13,654, of which 298 replicas
-macros                 27 ``fakeregfile_128x64``
-worst setup slack      +144.6 ps, from the queue's read pointer to a
-                       channel's pending flag
-=====================  ==================================================
-
-That is short of the 175 ps margin. An earlier run of the same RTL, before
-the port delays moved to virtual clocks, gave +305.3 ps on the same path, so
-the path sits where synthesis runs scatter by more than 100 ps.
+``make synth SYNTH_UNIT=sx_disc`` synthesizes the unit alone and times it at
+the slow corner before placement. The README lists the results.
 
 Timing
 ------

@@ -176,10 +176,11 @@ offset  name             access  reset       fields
 ======  ===============  ======  ==========  ===============================================================
 
 Bits outside a client register's fields are ignored on a write and read as
-zero, except in the search job registers, where they get SLVERR. A RING_SIZE write of a value above 20 gets SLVERR. A CH_ENABLE or
-CH_DISABLE write whose whole 32-bit value is not below ALLOC_CHAN gets SLVERR
-and does not reach the scheduler. Both read as zero with OKAY, and so do
-JOB_SUBMIT and JOB_CANCEL. ALLOC_CHAN and
+zero, except in the search job registers, where they get SLVERR. A RING_SIZE
+write whose field is above 20 gets SLVERR. A CH_ENABLE or CH_DISABLE write
+whose whole 32-bit value is not below ALLOC_CHAN gets SLVERR, does not reach
+the scheduler and leaves ADMIT_STATUS and cause 5 unchanged. Both read as
+zero with OKAY, and so do JOB_SUBMIT and JOB_CANCEL. ALLOC_CHAN and
 ALLOC_CODE are the partition as it stands, with split values above 128 or
 32768 taken as 128 or 32768. ENABLED0..3 and COST show only the client's own
 channels and charges, numbered from its channel 0, and bits past ALLOC_CHAN
@@ -563,7 +564,7 @@ bits        field
 335:288     carrier frequency word, signed, as in FREQ_LO and FREQ_HI
 ==========  ==================================================================
 
-Raw dump (type 3), written for each dump of a channel with TRACK[8] set. The
+Raw dump (type 3), written for each dump whose visit read TRACK[8] set. The
 header carries the full epoch count and the number of epochs that a span
 skipped.
 
@@ -650,7 +651,7 @@ bits        field
 12          hand-over attempted (commands were issued)
 13          fine frequency valid
 14          the job captured a new snapshot
-22:16       hand-over channel, relative to the client
+22:16       hand-over channel, relative to the client, as :doc:`search` gives it
 26:24       outcome (``admit_e``) of the refused hand-over step, 0 when none was refused
 31:27       refused or first step not issued (0 to 17), 31 when the hand-over completed or was not attempted
 63:32       grid peak
@@ -890,8 +891,8 @@ address channel and checks that, once released, the addresses follow each
 other every eight cycles.
 
 The dump latency targets (7,168 cycles at full rate and 17,920 decimated) are
-counted from the core cycle in which the dump's last sample enters the core to
-the cycle in which the last W beat of its last record is accepted. The write
+counted from the front-end edge that delivers the epoch's last sample to the
+cycle in which the last W beat of its last record is accepted. The write
 response is not counted, because it belongs to the memory system. A block
 fill of 3,570 cycles and a round of 95 visits at the budget's 36 cycles
 leave 178 cycles, less than a 500-cycle response alone.

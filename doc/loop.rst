@@ -284,10 +284,10 @@ Records
 -------
 
 A tracking record (type 2) is sent every ``rec_every_m1 + 1`` intervals when
-LOOP[3] is set. The count restarts at a seed, so the first record comes with
-the ``rec_every_m1 + 1``-th interval. Channel numbers are relative to the
-client (``chan - chan_split`` for client 1). Signed values are sign-extended
-to their field.
+LOOP[3] is set. The count runs whether or not LOOP[3] is set. It restarts at
+a seed, so the first record comes with the ``rec_every_m1 + 1``-th interval.
+Channel numbers are relative to the client (``chan - chan_split`` for client
+1). Signed values are sign-extended to their field.
 
 ==========  ==================================================================
 bits        field
@@ -361,16 +361,7 @@ Synthesis
 ---------
 
 ``make synth SYNTH_UNIT=sx_loop`` synthesizes the engine alone and times it
-at the slow corner before placement:
-
-=====================  ===========================
-figure                 value
-=====================  ===========================
-cells                  42,874
-flops                  6,226
-macros                 six ``fakeregfile_128x64``
-worst setup slack      +295 ps
-=====================  ===========================
+at the slow corner before placement. The README lists the results.
 
 Verification
 ------------

@@ -62,10 +62,10 @@ would not fit after a round of 95 visits that starts 3,570 cycles after an
 epoch ending on the first sample of a block.
 
 Each dump with raw records on makes one record, and a pilot dump at ``N = 4``
-makes two. At a write-response latency of 500 cycles a client's 16 bus
-credits carry one record per 32 cycles, so one record per visit is sustained
-for a whole round, and two per visit for 16 dumps of a client in a round.
-:doc:`interface` gives the rule.
+makes two. A client's 40 bus credits (``MaxOutstanding``) sustain two records
+per visit, with the tracking and event records on top, for a whole round at a
+write-response latency of 500 cycles. The record budget in :doc:`interface`
+gives the rule and its arithmetic.
 
 =========================  =========================================
 memory                     organisation

@@ -59,8 +59,9 @@ still pending
 Requests meet dispatch and completion in a fixed order. A cancel in the cycle
 in which its job is dispatched finds the job running. A cancel in the cycle in
 which the running job's record is loaded finds the slot free and gets ``no
-such job``. Records of removed jobs wait behind the running job's record and
-leave lowest client and slot first.
+such job``. A removed job's record leaves once the output register is free,
+after the running job's record when both are ready, lowest client and slot
+first.
 
 Job cost and round robin
 ------------------------
@@ -394,7 +395,7 @@ bits        field
 12          hand-over attempted (commands were issued)
 13          fine frequency valid
 14          the job captured a new snapshot
-22:16       hand-over channel, relative to the client
+22:16       hand-over channel, relative to the client, zero when bit 11 is clear
 26:24       outcome (``admit_e``) of the refused step, 0 when none was refused
 31:27       refused or first step not issued (0 to 17), 31 when the hand-over completed or was not attempted
 63:32       grid peak
@@ -414,9 +415,9 @@ bits        field
 ==========  ====================================================================
 
 Bits 320 to 511 are zero unless bit 12 is set. A record of a queued job that
-was cancelled has only bits 3:0, 6, 10:8, 11 and 22:16 set. An accepted
-hand-over has bit 12 set, outcome 0 and step 31. A cancel that stopped the
-hand-over has outcome 0 and names the first step that was not issued.
+was cancelled has only bits 3:0, 6, 10:8, 11, 22:16 and 31:27 (31) set. An
+accepted hand-over has bit 12 set, outcome 0 and step 31. A cancel that
+stopped the hand-over has outcome 0 and names the first step that was not issued.
 
 Verification
 ------------

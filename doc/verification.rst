@@ -892,7 +892,7 @@ Scaled to the 40 minutes of the last quiet CI run, that is 43 to 48 minutes.
 which takes their few minutes off the serial path, and ``make coverage``
 adds under a minute of merging. That puts a quiet CI run at 55 to 60
 minutes, so at the higher ratio it reaches the hour. The figure is an estimate
-from the runs above and has not been checked by a full CI run.
+from the runs above, and the README gives the time of the last full CI run.
 
 Exclusions
 ~~~~~~~~~~
@@ -927,33 +927,9 @@ separately, and they do not fail the target.
 Results
 ~~~~~~~
 
-The figures on this release's RTL have not been measured yet, and the CI
-run's ``make coverage`` will give them. The table below is older. It comes
-from the earlier flow, which ran the whole list a second time with
-instrumented builds (47 tests, ten known issues left out), before the
-measurement tick and this release's changes. The target failed in that run,
-because ``sys_search_handover`` (a refused hand-over record) and
-``reset_core`` (the snapshot RAM's ``AddrInRange`` assertion at 873 ps) did
-not pass, so their data are missing from the figures.
-
-==========  ==========  ==========
-unit        points      line %
-==========  ==========  ==========
-common      94          100.0
-corr        484         97.7
-disc        253         99.6
-ingest      91          100.0
-loop        350         97.1
-port        413         99.3
-sched       272         99.3
-search      851         98.1
-total       2,808       98.5
-==========  ==========  ==========
-
-The one cover point the RTL had then, ``LossOfLockRaised`` in ``sx_loop``, was
-hit. Note that
-``sx_ingest``, ``sx_sched`` and ``sx_top`` hold only instances and continuous
-assignments, so they have no points. In ``sx_corr_lanes`` the arms of
+The README gives the figures of the last run. Note that ``sx_ingest``,
+``sx_sched`` and ``sx_top`` hold only instances and continuous assignments, so
+they have no points. In ``sx_corr_lanes`` the arms of
 ``lane_multiple`` are never counted although they run on every setup, because
 Verilator unrolls the lane loop and folds the case for each constant lane.
 
@@ -1460,11 +1436,10 @@ test                      simulator   result
 From a clean tree ``make gls`` took 3 minutes 12 seconds with the machine's
 8 cores at a load of about 14 (synthesis 30 s, the Verilator build 41 s,
 ``ingest_saturation`` 113 s beside the other three), and 5 minutes at a load
-of about 23. It is not in the CI command. To show that the runs can fail on
-the netlist itself, we tied the asynchronous reset of one bit of the sample
-counter (``count_o[5]``) high in a copy of the netlist. ``ingest_unit``
-failed on it in its snapshot tap checks, and ``ingest_reset_x`` found the
-counter unknown in reset.
+of about 23. To show that the runs can fail on the netlist itself, we tied
+the asynchronous reset of one bit of the sample counter (``count_o[5]``) high
+in a copy of the netlist. ``ingest_unit`` failed on it in its snapshot tap
+checks, and ``ingest_reset_x`` found the counter unknown in reset.
 
 Not yet verified
 ----------------
@@ -1483,9 +1458,6 @@ discriminator can finish them. The closed-loop hand-over tests run about 1.6 ms
 past the start block and show the phase following the loop model, not phase
 lock.
 
-``make coverage`` is not part of CI, because it repeats every test with
-instrumented builds and would double the time of a CI run. The record ring's
-commit order and halt are proved, but the rest of the record path, the
-command port and the job queues are checked by simulation only. Only ``sx_ingest`` has been
-simulated as a netlist. No top-level test has run on a netlist of the whole
-block, and no other unit has been started from X.
+The record ring's commit order and halt are proved, but the rest of the
+record path, the command port and the job queues are checked by simulation
+only.

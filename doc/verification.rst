@@ -898,9 +898,13 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage/exclusions.tsv`` holds one row per excluded line range (file,
-line or first-last, reason). The rows are applied when the figure is
-computed, and the RTL carries no coverage pragma. We only exclude lines that
-no stimulus can reach.
+line or first-last, the text of the first line, reason). The rows are applied
+when the figure is computed, and the RTL carries no coverage pragma. We only
+exclude lines that no stimulus can reach. ``make coverage`` fails before it
+merges anything when a row's first line does not carry the row's text (runs
+of blanks count as one), so a row cannot slide onto other code when lines
+above it move, and it fails after the merge when a row of an instantiated
+file matches no coverage point.
 
 =====================  ==========================================================
 excluded               reason

@@ -22,7 +22,11 @@ class StepError(Exception):
 
 
 def read_exclusions():
-    """Rows of file, line or first-last, reason; a malformed row is an error."""
+    """Rows of file, line or first-last, first line's text, reason.
+
+    A malformed row, or a first line that does not carry the row's text, is an
+    error, so a row cannot drift onto other code when lines above it move.
+    """
     rows = []
     if not EXCLUSIONS.exists():
         raise StepError(f"{EXCLUSIONS.relative_to(ROOT)} is missing")
@@ -31,9 +35,10 @@ def read_exclusions():
             continue
         fields = text.split("\t")
         where = f"exclusions.tsv:{number}"
-        if len(fields) != 3 or not fields[2].strip():
-            raise StepError(f"{where}: expected file, lines and a reason separated by tabs")
-        path, span, reason = (field.strip() for field in fields)
+        if len(fields) != 4 or not all(field.strip() for field in fields[2:]):
+            raise StepError(f"{where}: expected file, lines, first line's text and a reason "
+                            "separated by tabs")
+        path, span, carried, reason = (field.strip() for field in fields)
         source = ROOT / path
         if not path.startswith("rtl/") or not source.is_file():
             raise StepError(f"{where}: {path} is not an RTL file")
@@ -42,9 +47,12 @@ def read_exclusions():
             first, last = int(first), int(last or first)
         except ValueError as error:
             raise StepError(f"{where}: bad line range {span}") from error
-        length = len(source.read_text().splitlines())
-        if not 1 <= first <= last <= length:
-            raise StepError(f"{where}: lines {span} outside {path} ({length} lines)")
+        lines = source.read_text().splitlines()
+        if not 1 <= first <= last <= len(lines):
+            raise StepError(f"{where}: lines {span} outside {path} ({len(lines)} lines)")
+        # Blanks collapsed, so that the formatter realigning a line is no drift
+        if " ".join(carried.split()) not in " ".join(lines[first - 1].split()):
+            raise StepError(f"{where}: {path}:{first} does not carry '{carried}'")
         rows.append((path, first, last, reason, number))
     return rows
 

@@ -328,16 +328,48 @@ Measurement tick
 
 A visit may carry a tick at raw offset ``o`` from the first sample of ``b0``
 (a multiple of four for a decimated visit). The engine latches the state of
-channel sample ``n = o / m``: code chip ``(c0 + floor(r_n / 2^32)) mod L``,
-fraction ``r_n mod 2^32``, the secondary index and epoch count that sample
-``n`` belongs to, phase ``phi_n`` and frequency ``F``. A decimated sample is
-centred 1.5 raw samples after its first, so a decimated channel subtracts
-``floor(3 Cs / 8)`` from the latched code phase (modulo ``L`` chips) and
-``floor(3 S / 8)`` (``S`` signed) from the latched phase. A visit that did not
-compute (no-op or void), or that began with a span advance, latches with the
-invalid flag. The epoch flags do not affect the latch, because a slew or the
-first epoch after an enable leaves the NCO state exact. The tick offset of a
-short visit is counted from the first sample of its ``b0``.
+channel sample ``n = o / m``. A decimated sample is centred 1.5 raw samples
+after its first, so a decimated channel pulls its latched code and carrier
+phases back by 3/8 of one step. We take the corrected, unwrapped code position
+``Pn = c0 * 2^32 + r_n - d`` with ``d = floor(3 Cs / 8)`` for a decimated
+channel and ``d = 0`` at full rate, and ``Tn = floor(Pn / 2^32)``. Here
+``c0``, ``s0`` and ``e0`` are the state at the visit's first sample, after
+steps 1 to 4.
+
+==================  ===========================================================
+field               latched value
+==================  ===========================================================
+code chip           ``Tn mod L``
+code fraction       ``Pn mod 2^32``
+secondary index     ``(s0 + floor(Tn / L)) mod Ls``
+epoch count         ``e0 + floor(Tn / D) - floor(c0 / D)``, modulo 2^32
+carrier phase       ``phi_n - floor(3 S / 8)`` (``S`` signed) when decimated,
+                    ``phi_n`` at full rate, modulo 2^32
+carrier frequency   ``F``
+==================  ===========================================================
+
+The secondary index and epoch count are those of the corrected position, so
+a full-rate and a decimated channel on the same signal latch the same chip,
+index and count at one sample index. The correction is less than one step,
+so it moves them back by one at most. A correction that borrows across a
+period start steps the secondary index back by one (modulo ``Ls``) and the
+epoch count back by one, and one that crosses back over an epoch boundary
+inside a period steps only the epoch count back. This holds as well when the
+correction reaches back before the visit's first sample (``Tn = c0 - 1``).
+
+For example, take ``L = 64``, ``D = 32``, ``Ls = 5`` and ``Cs = 2^27`` (1/32
+chip per decimated sample) on a channel that started at chip 40 with index 2
+and count 0. At the tick its decimated sample reaches chip 64.0 exactly, the
+first sample of a new period and epoch. The corrected position is
+``64 - 3/256`` chip, so the latch holds chip 63, fraction 4,244,635,648,
+index 2 and count 0, those of the period and epoch before the boundary, and
+not index 3 and count 1.
+
+A visit that did not compute (no-op or void), or that began with a span
+advance, latches with the invalid flag. The epoch flags do not affect the
+latch, because a slew or the first epoch after an enable leaves the NCO state
+exact. The tick offset of a short visit is counted from the first sample of
+its ``b0``.
 
 Visit pipeline
 --------------

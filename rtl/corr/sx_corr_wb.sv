@@ -1,7 +1,10 @@
 // Writeback of the correlator engine. Once the last cycle of a visit has been
 // accumulated, we build the channel's next NCO state and the dump of an epoch
 // that closed in one stage from the visit's context, and the tick latch in two.
-// A span advance never dumps, so a visit leaves at most one dump here.
+// The second tick stage takes a decimated channel's 3/8-step correction back
+// across a chip start, and across a period or epoch start it steps the
+// secondary index or epoch count back with it. A span advance never dumps, so
+// a visit leaves at most one dump here.
 
 `include "sx_assert.svh"
 
@@ -180,12 +183,20 @@ module sx_corr_wb
   logic [ChipOffsetW-1:0] tick_offset;
   logic tick_wrap;
   logic tick_new_epoch;
+  logic tick_period_start;
+  logic tick_epoch_start;
   logic [ChipW-1:0] tick_chip;
   logic [CodeFracW:0] tick_frac;
 
   assign tick_offset = tick_frac_i[CodeFracW+:ChipOffsetW];
   assign tick_wrap = wide_chip_t'(tick_offset) >= visit_i.chips_to_wrap;
   assign tick_new_epoch = wide_chip_t'(tick_offset) >= visit_i.chips_to_boundary;
+
+  // Tick chip on a period or an epoch start, where a borrow steps back
+  assign tick_period_start = wide_chip_t'(tick_offset) == visit_i.chips_to_wrap ||
+      (tick_offset == '0 && state.code_chip == '0);
+  assign tick_epoch_start = wide_chip_t'(tick_offset) == visit_i.chips_to_boundary ||
+      (tick_offset == '0 && ChipW'(visit_i.chips_to_boundary - 1'b1) == visit_i.dump_len_m1);
   assign tick_chip = tick_wrap ? ChipW'(wide_chip_t'(tick_offset) - visit_i.chips_to_wrap) :
       state.code_chip + ChipW'(tick_offset);
   assign tick_frac = {1'b0, tick_frac_i[CodeFracW-1:0]} - {1'b0, tick_code_delta_i};
@@ -193,7 +204,10 @@ module sx_corr_wb
   typedef struct packed {
     tick_latch_t      latch;
     logic             borrow;
+    logic             period_start;
+    logic             epoch_start;
     logic [ChipW-1:0] prim_len_m1;
+    logic [SecW-1:0]  sec_len_m1;
   } tick_stage_t;
 
   tick_stage_t tick_stage;
@@ -212,7 +226,10 @@ module sx_corr_wb
             carr_freq: state.carr_freq
         },
         borrow: 1'b0,
-        prim_len_m1: visit_i.prim_len_m1
+        period_start: 1'b0,
+        epoch_start: 1'b0,
+        prim_len_m1: visit_i.prim_len_m1,
+        sec_len_m1: visit_i.sec_len_m1
     };
     if (compute) begin
       tick_stage.latch.invalid    = visit_i.spanned;
@@ -222,6 +239,8 @@ module sx_corr_wb
       tick_stage.latch.epoch      = tick_new_epoch ? epoch_next : state.epoch;
       tick_stage.latch.carr_phase = tick_phase_i - tick_phase_delta_i;
       tick_stage.borrow           = tick_frac[CodeFracW];
+      tick_stage.period_start     = tick_period_start;
+      tick_stage.epoch_start      = tick_epoch_start;
     end
   end
 
@@ -250,6 +269,13 @@ module sx_corr_wb
     if (tick_stage_q.borrow) begin
       tick_latch.code_chip = tick_stage_q.latch.code_chip == '0 ? tick_stage_q.prim_len_m1 :
           tick_stage_q.latch.code_chip - 1'b1;
+      if (tick_stage_q.period_start) begin
+        tick_latch.sec_index = tick_stage_q.latch.sec_index == '0 ? tick_stage_q.sec_len_m1 :
+            tick_stage_q.latch.sec_index - 1'b1;
+      end
+      if (tick_stage_q.epoch_start) begin
+        tick_latch.epoch = tick_stage_q.latch.epoch - 1'b1;
+      end
     end
   end
 
@@ -279,6 +305,8 @@ module sx_corr_wb
   `SX_ASSERT(EndChipInCode, done_valid_i && compute |-> end_chip <= visit_i.prim_len_m1)
   `SX_ASSERT(TickChipInCode,
              done_valid_i && compute && visit_i.tick |-> tick_chip <= visit_i.prim_len_m1)
+  `SX_ASSERT(TickPeriodStartsEpoch,
+             done_valid_i && compute && visit_i.tick && tick_period_start |-> tick_epoch_start)
   `SX_ASSERT(ModeKnown, done_valid_i |-> visit_i.mode inside {VisitCompute, VisitNoop, VisitVoid})
   `SX_ASSERT_KNOWN(NcoValidKnown, nco_wr_valid_o)
   `SX_ASSERT_KNOWN(DumpValidKnown, dump_valid_o)

@@ -135,12 +135,18 @@ module sx_disc_intake
   end
 
   // Four restoring steps, most significant bits first
+  // A backward slew can take the epoch count below zero, so we reduce it as
+  // a signed number. Its top bit weighs -2^31 and leaves K - 1 when set.
   always_comb begin
     logic [ModBitsPerCycle-1:0] bits;
     bits  = epoch_rest_q[EpochW-1-:ModBitsPerCycle];
     rem_d = rem_q;
     for (int step = ModBitsPerCycle - 1; step >= 0; step--) begin
-      rem_d = mod_step(rem_d, bits[step], interval);
+      if (mod_count_q == '0 && step == ModBitsPerCycle - 1) begin
+        rem_d = bits[step] ? 5'(interval - 6'd1) : '0;
+      end else begin
+        rem_d = mod_step(rem_d, bits[step], interval);
+      end
     end
   end
 

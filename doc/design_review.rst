@@ -459,3 +459,119 @@ the design and the test that covers it. A run marked *not yet run* has not been 
        numbers 0, 5, 10 and 15 blocks before the last report coming round
        again, each reported, with the report still held 2^31 - 1 blocks
        on).
+
+Slews across epoch boundaries, decimated tick counts and lost posts
+-------------------------------------------------------------------
+
+A review of three rules added 39 to 43. The slew now moves the secondary
+index, the epoch count and the skipped count with the code position, and a
+decimated channel's tick latch gives the index and count of its corrected
+code position. The lost block post of :doc:`scheduler` had been built in an
+earlier release without a review of its own. We found nothing to break in
+the tick latch or in the lost posts, in the cases we worked through (a tick at
+a period start, at an epoch boundary and just after a slew or a span, and lost
+posts with a real gap, a tick, a disable, a phase move and a core reset), so
+every finding below is in the slew rule. Their fixes are proposed for the rule
+before it lands, and no test covers them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - 39
+     - Epoch 99 has been dumped and a full-rate channel is at chip 60 of epoch
+       100 (``L = D = 64``, 6.4 chips per block). A one-block gap and a slew of
+       -8.5 chips meet in one visit. The span ends at chip 2.4 of epoch 101 and
+       counts epoch 100 as skipped. The slew goes back to chip 57.9 of epoch
+       100 and leaves the skipped count at 1. The visit dumps epoch 100 with a
+       count of 1, so the owner looks for a dump of epoch 98 and takes epoch
+       99 as missing, although it holds that dump and no epoch is missing. A
+       slew of +8.5 chips followed by one of -15 chips on the next visit gives
+       the same count.
+     - minor
+     - The count is derived instead of accumulated. The NCO state keeps the
+       epoch count ``e_last`` of the channel's last dump (all ones after an
+       enable), and a dump of epoch ``e`` reports ``e - e_last - 1`` as a
+       signed 32-bit difference, taken as 0 when negative and saturated at
+       65,535.
+       Spans and slews in either direction and in any order then give the
+       number of epochs between two dumps. It costs 32 bits of NCO state per
+       channel.
+     - None yet. The directed slew cases of ``corr_prep_unit`` should include
+       a span and a backward slew in one visit.
+   * - 40
+     - Epoch 99 has been dumped and the channel is at chip 2.0 of epoch 100
+       (``D = 64``). A void visit of one block (a span of 6.4 chips) meets a
+       pending slew of -4 chips. In the step order of :doc:`engine` the slew
+       comes first. It goes back to chip 62 of epoch 99 without counting, and
+       the span then crosses into epoch 100 again, counts one skipped epoch and
+       clears the sums. With the span first, as the slew rule asks for the
+       span of step 3, both moves stay inside epoch 100, which keeps its sums
+       and a count of 0. The two orders dump epoch 100 with different counts
+       and correlations.
+     - minor
+     - Every span of a visit, the void one included, runs before the slew, and
+       the slew works on the state it left. With the count of 39 the two
+       orders would agree on the count but still not on the sums of the
+       invalid epoch, so the order has to be stated for a bit-exact model.
+     - None yet. ``corr_prep_unit`` should add a void visit with a pending
+       slew.
+   * - 41
+     - ``K = 2``, offset 0, 1,023-chip epochs, and the interval of epochs 100
+       and 101 is valid. During epoch 102 a slew of -1,023 chips takes the
+       count back to 101. The rerun epoch 101 is invalid, opens no interval and
+       is dropped. The valid interval of 102 and 103 starts ``K`` epochs after
+       the previous one, so ``freq_valid`` is set, but its prompt comes 3 ms
+       after the previous prompt instead of 2 ms. ``freq_err`` is then 1.5
+       times the phase advance of one interval, and on a data channel it wraps
+       at a residual of 83 Hz instead of 125 Hz. A slew back past the first
+       dump of an open interval does the same. In open loop the tracking
+       record carries the value, and a slew written just before the host sets
+       LOOP[0] hands it to the FLL.
+     - minor
+     - The intake marks a channel when it drops one of its dumps or its open
+       interval, and the channel's next queued interval has ``freq_valid``
+       clear and removes the mark. In steady tracking every dump belongs to
+       an interval, so the FLL loses nothing there.
+     - None yet. ``disc_unit`` has no slewed dump sequence.
+   * - 42
+     - A channel is enabled at chip 100 of epoch 0 (``L = D = 1,023``), with
+       ``K = 20`` and offset 15 from the symbol timing. A slew of -1,500 chips
+       gives ``X = -2`` and a count of ``2^32 - 2``, whose invalid epoch opens
+       no interval. The next epoch, ``2^32 - 1``, is valid, and because
+       ``2^32 mod 20 = 16`` it reduces to 15 and opens an interval, although
+       it is epoch -1 with residue 19. The valid interval of epochs -1 to 18
+       holds the symbol edge at 15, so 4 epochs of the next symbol cancel 4 of
+       the 16 before it. The prompt is 4.4 dB low and the C/N0 sums and lock
+       filters take it as valid. Any ``K`` that does not divide 2^32 (3, 5 to
+       7, 9 to 15 and 17 to 20) can be hit after a backward slew near the
+       enable.
+     - minor
+     - The intake reduces the epoch count as a signed 32-bit value with a
+       floor modulo, so a count below zero keeps the residue of its epoch.
+       Alignment then holds within 2^31 epochs of the enable (24.8 days of
+       1 ms epochs) instead of 2^32.
+     - None yet.
+   * - 43
+     - After the slew of +8.5 chips from chip 60 (``L = D = 64``) the next
+       dump is epoch 101 with a skipped count of 1 and the span flag clear.
+       :doc:`interface` gives the raw dump field as epochs skipped by a span
+       and zero otherwise, :doc:`engine` says that only a span dump carries a
+       count, and :doc:`overview` says that a slew leaves the epoch count
+       alone. The scoreboard's epoch-step check in :doc:`verification` allows
+       a count only on a span dump and fails this correct dump. After a
+       backward slew the step is zero or negative, which that check rejects
+       as well.
+     - minor
+     - The four documents take the new rule. A dump after a forward slew
+       across a boundary carries the count with the invalid flag and without
+       the span flag, and a count at or below the last one seen follows a
+       backward slew. The checker accepts a step of one plus the count, and a
+       step of zero or less after a backward slew in the model.
+     - None yet. ``sys_slew_period`` runs the checker across both kinds of
+       slew.

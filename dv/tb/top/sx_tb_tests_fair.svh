@@ -98,8 +98,7 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     ) + (job.fine ? FineCycles : 0) + JobCycles + (captures ? CaptureCycles : 0);
   endfunction
 
-  // What comes back at the end of a job that ran to its end. A cancelled job
-  // gets back the passes that had not started, which the bench cannot see.
+  // What comes back at the end of a job that ran to its end
   function longint job_refund(sx_tb_fair_entry e);
     if (e.result.detected()) return 0;
     return refine_cycles(e.job) + (e.job.fine ? FineCycles : 0);
@@ -444,8 +443,15 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
         tag_valid  = 1'b1;
         tag_client = e.client;
       end
-      if (e.result.cancelled()) deficits_known = 1'b0;
-      else deficit[e.client] += job_refund(e);
+
+      // A cancelled job whose record lands within half a capture of the pick
+      // we estimate was stopped in its capture, whatever the record delays,
+      // and keeps only J and C. After any other cancel we cannot tell how many
+      // passes had started, so the picks that follow are not judged.
+      if (!e.result.cancelled()) deficit[e.client] += job_refund(e);
+      else if (captures && e.result.landed - e.pick < CaptureCycles / 2)
+        deficit[e.client] += job_cost(e.job, 1'b1) - JobCycles - CaptureCycles;
+      else deficits_known = 1'b0;
       for (int c = 0; c < 2; c++) begin
         if (backlog(c, e.result.landed) == 0) begin
           deficit[c] = deficit[c] + quantum(c) > 0 ? 0 : deficit[c] + quantum(c);
@@ -588,7 +594,10 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
   endfunction
 
   // The cancelling flooder leaves the engine almost idle in its turns, so
-  // there the victim's share must reach its weight and may exceed it
+  // there the victim's share must reach its weight and may exceed it. The
+  // share covers the jobs up to the victim's last, so in a run of two victim
+  // jobs it checks that the flooder's turns before and between them held the
+  // engine for at most its own weight share plus 5% of the victim's.
   virtual function bit reached();
     real error = victim_share - target_share();
     bit share_ok = cancel_flood ? error >= -0.05 * target_share() : magnitude(
@@ -599,6 +608,9 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
     sx_tb_log::check("victim share", share_ok, $sformatf(
                      "victim share %0.4f, weight share %0.4f", victim_share, target_share()));
     sx_tb_log::check("enables cycled", cycled > 0, "the flooder cycled no channel");
+    sx_tb_log::check(
+        "picks judged", picks_checked > 0, $sformatf(
+        "no pick judged, %0d too close to tell or after an unknown refund", picks_skipped));
     sx_tb_log::check("windows judged", found_checked[victim] > 0, $sformatf(
                      "satellite in %0d and %0d victim and flooder windows, %0d and %0d clear of it",
                      found_checked[victim],
@@ -606,7 +618,8 @@ class sx_tb_test_search_fair extends sx_tb_test_search;
                      empty_checked[victim],
                      empty_checked[flooder]
                      ));
-    return measured[victim] >= victim_target && share_ok && cycled > 0 && found_checked[victim] > 0;
+    return measured[victim] >= victim_target && share_ok && cycled > 0 && picks_checked > 0 &&
+        found_checked[victim] > 0;
   endfunction
 endclass
 

@@ -174,6 +174,7 @@ module tb_loop;
   int unsigned event_count = 0;
   int unsigned tracking_count = 0;
   real last_cn0_db[NumChannels];
+  real fresh_cn0[$];
   real cn0_sum[NumChannels];
   int unsigned cn0_count[NumChannels];
 
@@ -262,12 +263,13 @@ module tb_loop;
           "tracking discriminator outputs");
     cn0 = real'(d[255:240]) / 256.0;
     if (e.cn0_valid) begin
-      check(cn0 - e.cn0_db <= 0.1 && e.cn0_db - cn0 <= 0.1, $sformatf(
-            "channel %0d C/N0 %f dB-Hz, model %f", in.chan, cn0, e.cn0_db));
+      check(cn0 - e.cn0_db <= e.cn0_tol && e.cn0_db - cn0 <= e.cn0_tol, $sformatf(
+            "channel %0d C/N0 %f dB-Hz, model %f, allowed %f", in.chan, cn0, e.cn0_db, e.cn0_tol));
       last_cn0_db[in.chan] = cn0;
       if (e.cn0_fresh) begin
         cn0_sum[in.chan] += cn0;
         cn0_count[in.chan]++;
+        fresh_cn0.push_back(cn0);
       end
     end
     check(d[287:256] == 32'(in.peak_env), "tracking peak envelope");
@@ -547,6 +549,124 @@ module tb_loop;
           "mean C/N0 estimate %f dB-Hz far from %f", mean, cn0_db));
   endtask
 
+  // Noise-free open-loop prompts at coherent times of 31 to 20,460 chips.
+  // Every interval of a period has nearly the same phase, set so that the
+  // quotient lands near a log-uniform target from 1 to 8,192, and every
+  // estimate must match the formula computed here in double precision from
+  // the same sums. The prompts stay below 2^20.5, so S2 of up to eight
+  // intervals stays inside 46 bits and only the tables and the quotient's
+  // step add to the error (see cn0_tolerance in tb_loop_pkg).
+  int unsigned cn0_log_estimates = 0;
+
+  task automatic run_cn0_log(int unsigned chan, gen_t gen, int unsigned coh_k,
+                             int unsigned dump_chips, int unsigned periods);
+    disc_out_t d;
+    real t;
+    real want[$];
+    real allowed[$];
+    real error;
+    real worst;
+    real mean;
+    int unsigned interval;
+    t = real'(coh_k * dump_chips) / ChipRate;
+    fresh_cn0.delete();
+    interval = 0;
+    for (int unsigned p = 0; p < periods; p++) begin
+      int unsigned len;
+      real target;
+      real amplitude;
+      real angle;
+      real s1;
+      real s2;
+      real ratio;
+      len = $urandom_range(8, 1);
+      target = 2.0 ** (13.0 * real'($urandom_range(1000)) / 1000.0);
+      amplitude = 2.0 ** (16.0 + 4.5 * real'($urandom_range(1000)) / 1000.0);
+      angle = $atan(1.0 / $sqrt(target));
+      s1 = 0.0;
+      s2 = 0.0;
+      for (int unsigned k = 0; k < len; k++) begin
+        real jitter;
+        longint prompt_i;
+        longint prompt_q;
+        jitter   = 1.0 + 0.1 * (real'($urandom_range(1000)) / 500.0 - 1.0);
+        prompt_i = longint'(amplitude * $cos(angle * jitter));
+        prompt_q = longint'(amplitude * $sin(angle * jitter));
+        if ($urandom_range(1) != 0) prompt_i = -prompt_i;
+        if ($urandom_range(1) != 0) prompt_q = -prompt_q;
+        s1 += real'(prompt_i < 0 ? -prompt_i : prompt_i);
+        s2 += real'(prompt_i * prompt_i + prompt_q * prompt_q);
+
+        d = base_interval(chan, gen);
+        d.first = interval == 0;
+        d.epoch = 32'(interval * coh_k);
+        d.trk.coh_k = 5'(coh_k);
+        d.trk.dump_len_m1 = 14'(dump_chips - 1);
+        d.trk.loop.cn0_len_m1 = 6'(len - 1);
+        d.trk.loop.trk_rec = 1'b1;
+        d.trk.loop.rec_every_m1 = 4'd0;
+        d.carr_freq = CarrFreqW'(longint'(812.25 * WordPerHz));
+        d.prompt_i = CohW'(prompt_i);
+        d.prompt_q = CohW'(prompt_q);
+        d.peak_env = EnvW'($rtoi(amplitude));
+        d.phase_err = 16'($urandom_range(600)) - 16'd300;
+        d.code_err = 16'($urandom_range(200)) - 16'd100;
+        send(d);
+        interval++;
+      end
+      ratio = s1 * s1 / (real'(len) * s2 - s1 * s1);
+      want.push_back(10.0 * $log10(ratio / t));
+      allowed.push_back(loop_model::cn0_tolerance(s1, s2, real'(len), ratio, t));
+    end
+    drain(20000);
+
+    check(fresh_cn0.size() == want.size(), $sformatf(
+          "K D %0d: %0d fresh C/N0 estimates, expected %0d",
+          coh_k * dump_chips,
+          fresh_cn0.size(),
+          want.size()
+          ));
+    worst = 0.0;
+    mean  = 0.0;
+    foreach (want[k]) begin
+      if (k >= fresh_cn0.size()) break;
+      error = fresh_cn0[k] - want[k];
+      mean += error;
+      if (magnitude(error) > magnitude(worst)) worst = error;
+      check(magnitude(error) <= allowed[k], $sformatf(
+            "K %0d D %0d: C/N0 %f dB-Hz, formula %f, off by %f, allowed %f",
+            coh_k,
+            dump_chips,
+            fresh_cn0[k],
+            want[k],
+            error,
+            allowed[k]
+            ));
+      cn0_log_estimates++;
+    end
+    mean = fresh_cn0.size() == 0 ? 0.0 : mean / real'(fresh_cn0.size());
+    $display("C/N0 at K %0d D %0d (K D %0d): %0d estimates, mean error %f dB, worst %f dB",
+             coh_k, dump_chips, coh_k * dump_chips, fresh_cn0.size(), mean, worst);
+  endtask
+
+  task automatic run_cn0_logs();
+    int unsigned chan;
+    chan = 16;
+    for (int unsigned k = 1; k <= 5; k++) begin
+      run_cn0_log(chan, 4'(k), k, 32, 16);
+      run_cn0_log(chan + 64, 4'(k), k, 31, 16);
+      chan++;
+    end
+    run_cn0_log(chan, 4'd1, 1, 33, 16);
+    run_cn0_log(chan + 64, 4'd2, 3, 33, 16);
+    run_cn0_log(chan, 4'd3, 1, 127, 16);
+    run_cn0_log(chan + 64, 4'd4, 2, 127, 16);
+    run_cn0_log(chan, 4'd5, 1, 1023, 16);
+    run_cn0_log(chan + 64, 4'd6, 20, 1023, 16);
+    check(cn0_log_estimates == 16 * 16, $sformatf(
+          "%0d C/N0 estimates against the formula, expected %0d", cn0_log_estimates, 16 * 16));
+  endtask
+
   // Locked, then quadrature-heavy prompts, then locked again
   task automatic run_loss_of_lock(int unsigned chan, gen_t gen);
     disc_out_t   d;
@@ -651,9 +771,7 @@ module tb_loop;
   endtask
 
   initial begin
-    real phase_error;
-    real freq_error;
-    real code_error;
+    string selection;
     in_valid = 1'b0;
     in_data  = '0;
     for (int c = 0; c < NumChannels; c++) begin
@@ -666,6 +784,28 @@ module tb_loop;
     repeat (3) @(posedge clk);
     #(HalfPeriod / 2) rst_n = 1'b1;
     repeat (5) @(posedge clk);
+    if (!$value$plusargs("part=%s", selection)) selection = "main";
+
+    if (selection == "cn0_log") begin
+      run_cn0_logs();
+    end else begin
+      run_main();
+    end
+
+    $display("%0d checks, %0d tracking records, %0d loss-of-lock events", checks, tracking_count,
+             event_count);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  task automatic run_main();
+    real phase_error;
+    real freq_error;
+    real code_error;
 
     // Second-order PLL, 15 Hz, on a 5 Hz frequency step
     run_plant("second order step", 5, 4'd3, 1'b0, 1'b0, 120, 0, 1, 1000.0, 5.0, 0.0, 0.25, 600,
@@ -747,16 +887,7 @@ module tb_loop;
     model = new();
     #(HalfPeriod / 2) rst_n = 1'b1;
     run_burst(95);
-
-    $display("%0d checks, %0d tracking records, %0d loss-of-lock events", checks, tracking_count,
-             event_count);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
-  end
+  endtask
 
   initial begin
     #(64'd2_000_000_000_000);

@@ -8,6 +8,12 @@ package tb_loop_pkg;
   localparam real WordPerHz = 2.0 ** 48 / SampleRate;
   localparam real CodeLsbPerChipRate = 2.0 ** 32 / SampleRate;
 
+  // C/N0 error budget. The estimate adds two table logarithms (the quotient's
+  // and K D's), each within 0.012 octave, so together they may be off by
+  // 2 * 0.012 * 10 log10(2) = 0.0723 dB, and the result is cut to 2^-8 dB-Hz.
+  localparam real Cn0TableDb = 2.0 * 0.012 * 3.0103;
+  localparam real Cn0LsbDb = 1.0 / 256.0;
+
   // What one interval should produce
   class expect_t;
     bit          valid;
@@ -22,6 +28,7 @@ package tb_loop_pkg;
     bit          lost;
     bit          cn0_valid;
     real         cn0_db;
+    real         cn0_tol;
     bit          cn0_fresh;
     disc_out_t   in;
   endclass
@@ -39,6 +46,7 @@ package tb_loop_pkg;
     real         s2;
     int unsigned count;
     real         cn0_db;
+    real         cn0_tol;
     bit          cn0_valid;
     int unsigned rec_count;
     bit          lost;
@@ -55,6 +63,32 @@ package tb_loop_pkg;
 
     static function real coherent_time(disc_out_t in);
       return real'(in.trk.coh_k) * real'(in.trk.dump_len_m1 + 1) / ChipRate;
+    endfunction
+
+    // Allowed C/N0 error of one period, from the table budget and the
+    // quantization of the quotient. The quotient carries 16 fraction bits and
+    // its denominator is cut to 16 significant bits, a relative error of
+    // 2^-16 / ratio + 2^-15. A ratio below T reads as 0 dB-Hz either way, so
+    // we count its step from T. When S2 passes 46 bits, S1 and S2 lose their
+    // low bits to the shift, which moves S1^2 by up to 2 S1 + 1 and M S2 by up
+    // to M in shifted units, against the denominator M S2 - S1^2.
+    static function real cn0_tolerance(real s1, real s2, real len, real ratio, real t);
+      real relative;
+      int  shift;
+      relative = 2.0 ** -15 + 2.0 ** -16 / (ratio > t ? ratio : t);
+      shift = 0;
+      while (s2 / 4.0 ** shift >= 2.0 ** 46) shift++;
+      if (shift > 0) begin
+        real s1_cut;
+        real s2_cut;
+        real den_cut;
+        s1_cut  = $floor(s1 / 2.0 ** shift);
+        s2_cut  = $floor(s2 / 4.0 ** shift);
+        den_cut = len * s2_cut - s1_cut * s1_cut;
+        if (den_cut < 1.0 || s1_cut < 1.0) return Cn0TableDb + Cn0LsbDb;
+        relative += (len + 2.0 * s1_cut + 1.0) / den_cut + (2.0 * s1_cut + 1.0) / (s1_cut * s1_cut);
+      end
+      return Cn0TableDb + Cn0LsbDb + 10.0 * $log10(1.0 + relative);
     endfunction
 
     static function real word_to_hz(logic signed [CarrFreqW-1:0] word);
@@ -115,6 +149,7 @@ package tb_loop_pkg;
         m.s2 = 0.0;
         m.count = 0;
         m.cn0_db = 0.0;
+        m.cn0_tol = 0.0;
         m.cn0_valid = 1'b0;
         m.rec_count = 0;
         m.lost = 1'b0;
@@ -178,6 +213,7 @@ package tb_loop_pkg;
           len = real'(in.trk.loop.cn0_len_m1 + 1);
           ratio = m.s1 * m.s1 / (len * m.s2 - m.s1 * m.s1);
           m.cn0_db = 10.0 * $log10(ratio / coherent_time(in));
+          m.cn0_tol = cn0_tolerance(m.s1, m.s2, len, ratio, coherent_time(in));
           if (m.cn0_db < 0.0) m.cn0_db = 0.0;
           // The quotient saturates at 2^16, so the estimate does too
           if (m.cn0_db > 10.0 * $log10(65535.0 / coherent_time(in))) begin
@@ -197,6 +233,7 @@ package tb_loop_pkg;
       e.out_of_lock = m.out_of_lock;
       e.cn0_valid = m.cn0_valid;
       e.cn0_db = m.cn0_db;
+      e.cn0_tol = m.cn0_tol;
 
       // Record pacing; a lost interval waits for the next record
       if (m.rec_count >= in.trk.loop.rec_every_m1) begin

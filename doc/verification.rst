@@ -137,9 +137,11 @@ bench             scope
                   against real and wide integer arithmetic, interval sums and
                   alignment, restarts, the intake slot overrun, lost intervals
                   (owner, timing and the flag on the next result) and a
-                  re-enable with an interval waiting, an aligned burst of 95
-                  channels, a reset in mid-traffic and a code sweep against the
-                  method in real arithmetic
+                  re-enable with an interval waiting, interval starts on
+                  signed epoch counts from below zero and across the signed
+                  wrap, an aligned burst of 95 channels, a reset in
+                  mid-traffic and a code sweep against the method in real
+                  arithmetic
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,
 ``ram``

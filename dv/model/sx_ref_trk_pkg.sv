@@ -485,10 +485,14 @@ package sx_ref_trk_pkg;
       int k = (d.trk.coh_k == 0) ? 1 : int'(d.trk.coh_k);
       longint e = longint'(d.epoch);
       longint since = (e - start) & 64'hFFFF_FFFF;
+      longint residue = longint'($signed(d.epoch)) % longint'(k);
       sx_ref_interval done;
       if (!(open && d.gen == gen && since < longint'(k))) begin
         open = 1'b0;
-        if (e % longint'(k) != longint'(d.trk.coh_offset)) return null;
+
+        // The start rule reads the count as signed, with floor modulo
+        if (residue < 0) residue += longint'(k);
+        if (residue != longint'(d.trk.coh_offset)) return null;
         open = 1'b1;
         gen = d.gen;
         start = e;

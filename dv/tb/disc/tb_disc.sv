@@ -221,7 +221,8 @@ module tb_disc;
   endtask
 
   // Coherent intervals of K dumps with offsets, invalid dumps, a change of N,
-  // a new generation, skipped epochs and a disabled channel
+  // a new generation, skipped epochs, negative epoch counts and a disabled
+  // channel
   task automatic plan_intervals();
     for (int c = 0; c < 24; c++) begin
       int  k = 2 + c % 5;
@@ -231,6 +232,9 @@ module tb_disc;
       real carrier = random_phase();
       real drift = real'($urandom_range(0, 400)) / 1000.0 - 0.2;
       int  chan = 100 + c;
+
+      // Every third channel counts up from below zero
+      if (c % 3 == 0) epoch_next[chan] = -longint'(2 * k + c);
       for (int step = 0; step < 6 * k + 3; step++) begin
         tb_disc_dump item = shaped(
             chan, ShapeBoc, n, offset, 2.0e5, carrier, 4, 1'(c % 2), k, coh_offset

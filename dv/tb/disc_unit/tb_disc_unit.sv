@@ -245,6 +245,24 @@ module tb_disc_unit;
     return d;
   endfunction
 
+  // Residue of the start rule. The epoch count is read as a signed 32-bit
+  // number and reduced with floor modulo, so the result lies in 0 .. K - 1.
+  function automatic int epoch_residue(logic [EpochW-1:0] epoch, int coh_k);
+    longint value;
+    longint residue;
+    value   = longint'($signed(epoch));
+    residue = value % longint'(coh_k);
+    if (residue < 0) residue += longint'(coh_k);
+    return int'(residue);
+  endfunction
+
+  // Dumps since the interval's first, as the 32-bit unsigned difference
+  function automatic longint epoch_since(longint epoch, longint start);
+    logic [EpochW-1:0] since;
+    since = EpochW'(epoch - start);
+    return longint'(since);
+  endfunction
+
   task automatic send(dump_t d, int gap = 40);
     @(negedge clk);
     dump_valid = 1'b1;
@@ -862,6 +880,210 @@ module tb_disc_unit;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Start rule on signed epoch counts. One channel per run, K of 1, 2, 3, 5, 7
+  // and 20 at offsets 0 and K - 1, with counts from -45 across zero and from
+  // 0x7FFFFFF0 across the signed wrap to 0x80000010.
+
+  localparam int SignedFirst = 70;
+  localparam int SignedGen = 9;
+
+  // Hand-worked residues, to catch a fault in the model itself
+  task automatic check_residues();
+    check(epoch_residue(32'hFFFF_FFFF, 20) == 19, "residue of -1 modulo 20");
+    check(epoch_residue(32'hFFFF_FFFE, 3) == 1, "residue of -2 modulo 3");
+    check(epoch_residue(32'hFFFF_FFD3, 7) == 4, "residue of -45 modulo 7");
+    check(epoch_residue(32'hFFFF_FFD8, 20) == 0, "residue of -40 modulo 20");
+    check(epoch_residue(32'h7FFF_FFFF, 20) == 7, "residue of 2^31 - 1 modulo 20");
+    check(epoch_residue(32'h8000_0000, 20) == 12, "residue of -2^31 modulo 20");
+    check(epoch_residue(32'h8000_0000, 7) == 5, "residue of -2^31 modulo 7");
+    check(epoch_residue(32'h8000_0000, 3) == 1, "residue of -2^31 modulo 3");
+    check(epoch_residue(32'd41, 1) == 0, "residue modulo 1");
+  endtask
+
+  typedef struct {
+    logic [EpochW-1:0] start;
+    logic [EpochW-1:0] last;
+    longint            sum_i;
+    longint            sum_q;
+    longint            data_i;
+    bit                first;
+    bit                freq_valid;
+    logic [47:0]       carr_freq;
+  } signed_expect_t;
+
+  task automatic signed_run(int chan, int coh_k, int offset, longint first_epoch, int count,
+                            output int intervals);
+    signed_expect_t expected[$];
+    signed_expect_t building;
+    logic [EpochW-1:0] prev_start;
+    bit open;
+    bit have_prev;
+    string roles;
+    string label;
+    string want_starts;
+    string got_starts;
+    string role;
+    int first_result;
+    int first_losses;
+    label = $sformatf("signed K %0d offset %0d from %0d", coh_k, offset, first_epoch);
+    first_result = results.size();
+    first_losses = losses.size();
+    open = 1'b0;
+    have_prev = 1'b0;
+    prev_start = '0;
+    building = '{default: '0};
+    roles = "";
+    want_starts = "";
+    got_starts = "";
+
+    for (int index = 0; index < count; index++) begin
+      dump_t d;
+      logic [EpochW-1:0] epoch;
+      epoch = EpochW'(first_epoch + index);
+      d = make_dump(chan, SignedGen, first_epoch + index, 2, coh_k, offset, 1'b1);
+      d.corr[4].i = acc_t'(1 << (index % 20));
+      d.corr[4].q = acc_t'(-37 * (index + 1));
+      d.corr[DataArm].i = acc_t'(11 * index + 3);
+
+      // Role of the dump: S starts, C continues, F finishes, - is dropped
+      role = "-";
+      if (open && EpochW'(epoch - building.start) < EpochW'(coh_k)) begin
+        building.sum_i += longint'(d.corr[4].i);
+        building.sum_q += longint'(d.corr[4].q);
+        building.data_i += longint'(d.corr[DataArm].i);
+        role = "C";
+      end else begin
+        open = 1'b0;
+        if (epoch_residue(epoch, coh_k) == offset) begin
+          open = 1'b1;
+          building = '{default: '0};
+          building.start = epoch;
+          building.sum_i = longint'(d.corr[4].i);
+          building.sum_q = longint'(d.corr[4].q);
+          building.data_i = longint'(d.corr[DataArm].i);
+          role = "S";
+        end
+      end
+      if (open && EpochW'(epoch - building.start) == EpochW'(coh_k - 1)) begin
+        building.last = epoch;
+        building.carr_freq = d.carr_freq;
+        building.first = !have_prev;
+        building.freq_valid = have_prev && 16'(building.start - prev_start) == 16'(coh_k);
+        expected.push_back(building);
+        have_prev = 1'b1;
+        prev_start = building.start;
+        open = 1'b0;
+        role = "F";
+      end
+      roles = {roles, role};
+
+      // Slower than one update per dump, so no interval waits twice
+      send(d, 120);
+    end
+    idle(300);
+    $display("%s: %s", label, roles);
+
+    check(losses.size() == first_losses, $sformatf("%s: lost interval", label));
+    // First epochs of the intervals, then each interval in full
+    for (int index = 0; index < expected.size(); index++) begin
+      want_starts = {want_starts, $sformatf(" %0d", $signed(expected[index].start))};
+    end
+    for (int index = first_result; index < results.size(); index++) begin
+      got_starts = {got_starts, $sformatf(" %0d", $signed(results[index].epoch))};
+    end
+    check(got_starts == want_starts, $sformatf(
+          "%s: intervals from epochs [%s ], expected [%s ]", label, got_starts, want_starts));
+    for (
+        int index = 0;
+        got_starts == want_starts && index < expected.size() && first_result + index < results.size();
+        index++
+    ) begin
+      disc_out_t r;
+      signed_expect_t e;
+      r = results[first_result+index];
+      e = expected[index];
+      check(int'(r.chan) == chan && int'(r.gen) == SignedGen && r.epoch == e.start, $sformatf(
+            "%s: result %0d is channel %0d epoch %0d, expected channel %0d epoch %0d",
+            label,
+            index,
+            r.chan,
+            $signed(
+                r.epoch
+            ),
+            chan,
+            $signed(
+                e.start
+            )
+            ));
+      check(
+          longint'(r.prompt_i) == e.sum_i && longint'(r.prompt_q) == e.sum_q &&
+                longint'(r.data_i) == e.data_i,
+          $sformatf(
+          "%s: result %0d from epoch %0d sums prompt %0d %0d data %0d, expected %0d %0d %0d",
+          label,
+          index,
+          $signed(
+              e.start
+          ),
+          r.prompt_i,
+          r.prompt_q,
+          r.data_i,
+          e.sum_i,
+          e.sum_q,
+          e.data_i
+          ));
+      check(r.carr_freq == e.carr_freq, $sformatf(
+            "%s: result %0d from epoch %0d was not finished by epoch %0d",
+            label,
+            index,
+            $signed(
+                e.start
+            ),
+            $signed(
+                e.last
+            )
+            ));
+      check(r.first == e.first && r.freq_valid == e.freq_valid && !r.invalid && !r.lost, $sformatf(
+            "%s: result %0d first %0d freq_valid %0d invalid %0d lost %0d, expected %0d %0d 0 0",
+            label,
+            index,
+            r.first,
+            r.freq_valid,
+            r.invalid,
+            r.lost,
+            e.first,
+            e.freq_valid
+            ));
+    end
+    intervals = expected.size();
+  endtask
+
+  task automatic test_signed_epochs();
+    int coh_ks[6] = '{1, 2, 3, 5, 7, 20};
+    int chan;
+    int total;
+    chan  = SignedFirst;
+    total = 0;
+    check_residues();
+    foreach (coh_ks[index]) begin
+      for (int pick = 0; pick < 2; pick++) begin
+        int offset;
+        int intervals;
+        offset = pick == 0 ? 0 : coh_ks[index] - 1;
+        if (pick == 1 && offset == 0) continue;
+        signed_run(chan, coh_ks[index], offset, -45, 51, intervals);
+        check(intervals > 0, "signed epochs: a run across zero finishes no interval");
+        total += intervals;
+        signed_run(chan + 1, coh_ks[index], offset, 64'h7FFF_FFF0, 33, intervals);
+        check(intervals > 0, "signed epochs: a run across the wrap finishes no interval");
+        total += intervals;
+        chan += 2;
+      end
+    end
+    $display("signed epochs: %0d runs, %0d intervals checked", chan - SignedFirst, total);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random intake traffic against the interval rules: epoch jumps, live
   // changes of K, the offset and N, new generations and disables
 
@@ -913,7 +1135,9 @@ module tb_disc_unit;
     foreach (lanes[c]) begin
       lanes[c] = '{default: 0};
       lanes[c].enabled = 1'b1;
-      lanes[c].epoch = $urandom_range(0, 50);
+      // Counts from below zero, and one lane that crosses the signed wrap
+      if (c == RandomChannels - 1) lanes[c].epoch = 64'h8000_0000 - $urandom_range(20, 120);
+      else lanes[c].epoch = longint'($urandom_range(0, 100)) - 60;
       lanes[c].coh_k = $urandom_range(1, 6);
       lanes[c].offset = $urandom_range(0, lanes[c].coh_k - 1);
       lanes[c].taps_cfg = 2;
@@ -944,6 +1168,7 @@ module tb_disc_unit;
         lanes[c].gen = (lanes[c].gen + 1) % 16;
       end
       if ($urandom_range(0, 29) == 0) lanes[c].epoch += $urandom_range(1, 40);
+      if ($urandom_range(0, 39) == 0) lanes[c].epoch -= longint'($urandom_range(1, 40));
 
       k = lanes[c].coh_k;
       d = make_dump(RandomFirst + c, lanes[c].gen, lanes[c].epoch, lanes[c].taps_cfg, k,
@@ -955,7 +1180,7 @@ module tb_disc_unit;
 
       // The interval rules
       continues = lanes[c].open && lanes[c].gen == int'(d.gen) &&
-          longint'(32'(lanes[c].epoch - lanes[c].start)) < k;
+          epoch_since(lanes[c].epoch, lanes[c].start) < k;
       if (continues) begin
         lanes[c].sum_i += longint'(d.corr[4].i);
         lanes[c].sum_q += longint'(d.corr[4].q);
@@ -963,7 +1188,7 @@ module tb_disc_unit;
         lanes[c].invalid |= d.invalid || int'(d.taps_n) != lanes[c].taps_n;
       end else begin
         lanes[c].open = 1'b0;
-        if (lanes[c].epoch % k == lanes[c].offset) begin
+        if (epoch_residue(32'(lanes[c].epoch), k) == lanes[c].offset) begin
           lanes[c].open = 1'b1;
           lanes[c].start = lanes[c].epoch;
           lanes[c].sum_i = longint'(d.corr[4].i);
@@ -973,7 +1198,7 @@ module tb_disc_unit;
           lanes[c].taps_n = int'(d.taps_n);
         end
       end
-      if (lanes[c].open && longint'(32'(lanes[c].epoch - lanes[c].start)) == k - 1) begin
+      if (lanes[c].open && epoch_since(lanes[c].epoch, lanes[c].start) == k - 1) begin
         expect_t e;
         e.chan = RandomFirst + c;
         e.gen = lanes[c].gen;
@@ -1001,7 +1226,9 @@ module tb_disc_unit;
             "dump chan %0d gen %0d epoch %0d K %0d off %0d inv %0d N %0d open %0d expected %0d",
             d.chan,
             d.gen,
-            d.epoch,
+            $signed(
+                d.epoch
+            ),
             k,
             lanes[c].offset,
             d.invalid,
@@ -1026,16 +1253,19 @@ module tb_disc_unit;
       expect_t   e;
       r = results[first_result+index];
       e = expected[index];
-      check(int'(r.chan) == e.chan && int'(r.gen) == e.gen && longint'(r.epoch) == e.start,
-            $sformatf(
+      check(int'(r.chan) == e.chan && int'(r.gen) == e.gen && r.epoch == 32'(e.start), $sformatf(
             "random intake %0d: channel %0d gen %0d epoch %0d, expected %0d %0d %0d",
             index,
             r.chan,
             r.gen,
-            r.epoch,
+            $signed(
+                r.epoch
+            ),
             e.chan,
             e.gen,
-            e.start
+            $signed(
+                32'(e.start)
+            )
             ));
       check(
           longint'(r.prompt_i) == e.sum_i && longint'(r.prompt_q) == e.sum_q &&
@@ -1059,14 +1289,18 @@ module tb_disc_unit;
       int firsts = 0;
       int freqs = 0;
       int invalids = 0;
+      int negatives = 0;
       foreach (expected[index]) begin
+        negatives += int'($signed(32'(expected[index].start)) < 0);
         firsts += int'(expected[index].first);
         freqs += int'(expected[index].freq_valid);
         invalids += int'(expected[index].invalid);
       end
-      $display("random intake: %0d intervals checked, %0d first, %0d with frequency, %0d invalid",
-               checked, firsts, freqs, invalids);
-      check(firsts > 2 && freqs > 10 && invalids > 2, "random intake: too few special intervals");
+      $display(
+          "random intake: %0d intervals checked, %0d first, %0d with frequency, %0d invalid, %0d from below zero",
+          checked, firsts, freqs, invalids, negatives);
+      check(firsts > 2 && freqs > 10 && invalids > 2 && negatives > 2,
+            "random intake: too few special intervals");
     end
   endtask
 
@@ -1306,6 +1540,7 @@ module tb_disc_unit;
         test_lost_intervals();
         test_reenable_pending();
         test_waiting_limit();
+        test_signed_epochs();
       end
     join
     $display("divider: %0d requests checked", div_checked);

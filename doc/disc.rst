@@ -73,8 +73,9 @@ follows:
    dump), the dump is added to the sums. If ``e - s = K - 1`` the interval is
    finished.
 #. Otherwise any open interval is dropped, and the dump starts a new interval
-   when ``e mod K = o``, with ``e`` read as a signed 32-bit number, because
-   a backward slew can take the epoch count below zero. For ``K = 1`` that
+   when ``e mod K = o``, with ``e`` read as a signed 32-bit number and the
+   remainder from 0 to ``K - 1``, because a backward slew can take the epoch
+   count below zero. For ``K = 1`` that
    interval is finished at once. A dump that does not start an interval is
    dropped.
 

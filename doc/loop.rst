@@ -379,14 +379,17 @@ generation, a hand-over into closed loop whose first interval is invalid on a
 channel that still holds third-order state, bursts of 95 random intervals and
 a reset in mid-burst. The divider, command lane and port are
 bench models with random stalls, and the command model answers some writes
-with ``AdmitStale``.
+with ``AdmitStale``. A second test (``loop_cn0_log``) compares noise-free
+estimates at ``K D`` from 31 to 20,460 chips, even values among them, with the
+formula. Its bound adds the two table errors (0.0723 dB), the output step and
+the quotient's rounding.
 
 ===================================  ============================================
 check                                limit
 ===================================  ============================================
 commanded frequency                  0.002 Hz + 1e-7 of the frequency
 commanded code rate                  3 LSB
-C/N0 against the model               0.1 dB
+C/N0 against the model               0.076 dB, more when ``S2`` is shifted
 C/N0 against the simulated signal    1.5 dB
 settled phase error, step and ramp   0.002 and 0.01 cycle
 first control write, free lane       exactly 84 cycles after the handshake

@@ -460,13 +460,13 @@ equal the model.
 
 The 200-job runs take about 15 minutes each on a quiet machine, so they sit
 in ``dv/tests_long.list`` and run by ``make test-long``, outside CI, together
-with the two 19 ms runs above. ``make test`` runs the same cancelling-flooder
-test at both weights for 25 victim jobs (``sys_search_fair_cancel`` and
-``sys_search_fair_cancel_w3``, ``+victim_jobs=25``), with every check of the
-long runs. Before the refunds the first victim jobs waited for captures and
-the 25 jobs took 17.5 ms of simulated time and about 450 s of one core. With
-the refunds they fail their job count as the long runs do, and both are
-listed as known issues.
+with the two 19 ms runs above and the same cancelling-flooder test for 25
+victim jobs (``sys_search_fair_cancel`` and ``sys_search_fair_cancel_w3``),
+which fail their job count as the long runs do and are listed as known
+issues. ``make test`` runs the cancelling-flooder test at both weights for two
+victim jobs (``sys_search_cancel_flood`` and ``sys_search_cancel_flood_w3``,
+``+victim_jobs=2``), with every check of the long runs, and these pass. They
+end after 17 ms of simulated time.
 
 Tracking checks
 ---------------

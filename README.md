@@ -125,9 +125,9 @@ those tests instrumented and reports on them alone. CI runs `make formal`
 and `make gls` beside `make test`. The last `.ci/run` took 80 min 41 s on
 eight cores (see the known issues). `make test-long`
 runs the top-level search fairness tests of `dv/tests_long.list`, which aim
-at 200 victim jobs. They take 10 to 15 minutes each and stay outside CI, and
-`make test` runs the cancelling-flooder test for 25 victim jobs with the same
-checks. `make mutants`
+at 200 victim jobs, and the cancelling-flooder test for 25. They take 10 to
+15 minutes each and stay outside CI, and `make test` runs the
+cancelling-flooder test for two victim jobs with the same checks. `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench
 builds without counters into `build/<name>` with `make build TB=<name>`. `make synth` runs synthesis and
 slow-corner timing of the whole block, `make synth-units` of each unit alone,

@@ -191,11 +191,12 @@ saturated               an accumulator clamped
 ======================  =====================================================
 
 The skipped count (16 bits, saturating at 65,535) is the number of epochs
-that ended without a dump since the channel's previous dump. Only a dump whose
-epoch overlaps a span can carry a nonzero count, and that dump always has the
-invalid and span flags set. With the full epoch count it tells the owner
-which epochs are missing: a dump of epoch 1,000 with a skipped count of 3
-follows the dump of epoch 996.
+that ended without a dump since the channel's previous dump. A nonzero count
+follows a span across a boundary or a forward slew across one (step 4 below),
+so the dump that carries it always has the invalid flag set, and the span
+flag too when a span dropped epochs. With the full epoch count it tells the
+owner which epochs are missing: a dump of epoch 1,000 with a skipped count of
+3 follows the dump of epoch 996.
 
 Visit steps
 -----------
@@ -222,11 +223,32 @@ engine takes these steps in order.
    advanced across them (below).
 4. *Commands.* Except on the init visit, if the carrier pending bit read with
    the context is set, ``F`` is loaded from ``carr_freq``, and if the slew
-   pending bit is set, the code phase moves by ``slew * 2^16`` in units of
-   2^-32 chip, modulo ``L``, and the epoch in progress is marked invalid. The
-   secondary index and epoch count are not changed by a slew. This step runs
-   on no-op visits as well, because the visit's context read has already
-   cleared the pending bits.
+   pending bit is set, the code phase moves by the signed slew word ``S``
+   (2^-16 chip). This step runs after a span advance, on the state the span
+   left, and on no-op visits as well, because the visit's context read has
+   already cleared the pending bits. The slew moves the code position as if
+   the replica had run there, so it carries the secondary index and epoch
+   count along. With the unwrapped position ``P = c0 * 2^32 + f0 + S * 2^16``
+   and ``T = floor(P / 2^32)``:
+
+   * ``c = T mod L``, ``f = P mod 2^32``
+   * secondary index ``(s0 + floor(T / L)) mod Ls``
+   * boundaries crossed ``X = floor(T / D) - floor(c0 / D)``, epoch count
+     ``(e0 + X) mod 2^32``
+
+   When ``X = 0`` the epoch in progress continues and is marked invalid.
+   Otherwise it is dropped and a new epoch starts with cleared accumulators
+   and saturated flag, ``N`` from the configuration and the invalid flag set.
+   A forward slew (``X >= 1``) also drops the ``X - 1`` epochs it jumped over
+   and adds ``X`` to the skipped count (saturating). A backward slew
+   (``X <= -1``) leaves the skipped count as it was, because the replica will
+   run through those epochs again. A slew leaves the span flag as it was.
+
+   For example, with ``L = D = 64`` and ``Ls = 8``, a slew of +8.5 chips
+   (``S = 0x00088000``) from chip 60, fraction 0, index 3 and epoch 100 gives
+   ``T = 68``: chip 4, fraction 2^31, index 4, epoch 101 and one more skipped
+   epoch. A slew of -8.5 chips from there gives ``T = -4``: chip 60, fraction
+   0, index 3 and epoch 100, with the skipped count unchanged.
 5. *Void check.* For a visit that is not a no-op, every block ``b`` from
    ``b0`` to ``b1`` must be readable: its ring slot holds tag ``b[11:4]``, is
    not void, and ``b`` lies 1 to 14 blocks behind the block being filled. The
@@ -372,7 +394,7 @@ so the results are registered a cycle after the done flags.
 cycle    work
 =======  ============================================================
 0        start: operands and their copies registered, small
-         reductions (``c0 mod D``, slew modulo ``L`` and ``D``) start
+         reductions (``c0 mod D``, slew over ``L`` and ``D``) start
 1        byte products of ``K`` with ``Cs``, ``S`` and ``R``
 2        byte products added
 3        partial sums of the code position, phase and frequency
@@ -385,6 +407,22 @@ cycle    work
 Without a span only the small reductions run, and the results are ready 7
 cycles after the start. The span takes its 15 cycles whatever ``K`` is, so a
 decimated group after a gap costs no more than one block.
+
+The small reductions divide the slew's whole chips ``w`` by ``L`` and ``D``.
+A negative ``w`` is divided as ``-w - 1``, so ``floor(w / L)`` is the ones'
+complement of the quotient and ``w mod L`` is ``L - 1`` minus the remainder,
+with no add in front of the dividers. The quotient digits of the slew over
+``L`` are reduced modulo ``Ls`` as they come out, like those of ``T / L``.
+
+The preparation applies the slew in the two command cycles every visit has, so
+a slew adds no cycles. The first adds the slew's remainders modulo ``L`` and
+``D`` to the chip and its place in the epoch, its periods modulo ``Ls`` to the
+secondary index and ``floor(w / D)`` to the epoch and skipped counts, and
+compares the place in the epoch with ``D`` and ``D - 1``. The second adds the
+fraction carry, picks the result for a wrap modulo ``L`` or ``D`` (one more
+period or boundary), and clears the epoch when the slew crossed a boundary.
+The choice between the two wraps modulo ``D`` comes straight from registers,
+because it fans out to the accumulator clear.
 
 In the worst case a visit with a span reaches the preparation's output
 register 21 cycles after it was accepted (24 for a void visit), and its code

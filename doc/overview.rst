@@ -89,8 +89,10 @@ Two rules span several units.
 dumps only at a dump whose epoch count modulo ``K`` equals the channel's
 interval offset (TRACK[13:9]). Dumps before the first such boundary are
 discarded. The engine's epoch count advances by exactly one per boundary and
-by the skipped count across a span, and a slew does not change it, so the
-alignment holds across gaps and changes of ``K``. The host writes the offset
+by the skipped count across a span, and a slew moves it by the boundaries it
+crosses, back as well as forward. The count is thus always that of the epoch
+the replica is in, so the alignment holds across gaps, slews and changes of
+``K``. The host writes the offset
 from the symbol timing it knows (for a Galileo E1 data channel with 1,023-chip
 dumps and ``K = 4``, the epoch count of the first dump that starts a symbol).
 

@@ -53,6 +53,9 @@ module sx_corr_prep
   localparam int unsigned CodeRateUsedW = 27;
   localparam int unsigned AdvanceW = CodeFracW + 6;
   localparam int unsigned RelAddrW = CodeAddrW + 1;
+  localparam int unsigned SecLenW = SecW + 1;
+  localparam int unsigned SlewDumpsW = 13;
+  localparam int unsigned SkippedSumW = SkippedW + 1;
 
   // A block counts as overwritten one block before the ingest reaches its
   // slot again. The compute lanes read the block a few visit periods after
@@ -93,6 +96,10 @@ module sx_corr_prep
   logic carry_q;
   logic [LenW-1:0] chip_sum_q;
   logic [LenW-1:0] mod_sum_q;
+  logic [1:0] dump_wrap_q;
+  logic [SecW-1:0] slew_sec_q;
+  logic [EpochW-1:0] slew_epoch_q;
+  logic [SkippedSumW-1:0] slew_skipped_q;
   logic [AdvanceW-1:0] advance_q;
   logic [LenW-1:0] chip_total_q;
   logic [AdvanceW-1:0] void_code_q;
@@ -117,7 +124,9 @@ module sx_corr_prep
   logic [CarrPhaseW-1:0] span_phase;
   logic signed [CarrFreqW-1:0] span_freq;
   logic [ChipW-1:0] slew_mod_len;
+  logic [SecW-1:0] slew_sec;
   logic [ChipW-1:0] slew_mod_dump;
+  logic signed [SlewDumpsW-1:0] slew_dumps;
 
   // Windows and code memory
   logic window_start;
@@ -142,6 +151,13 @@ module sx_corr_prep
   logic [CodeFracW:0] slewed;
   logic signed [CarrFreqW-1:0] rate_wide;
   logic [SkippedW-1:0] skipped_sum;
+  logic [SecLenW-1:0] sec_len;
+  logic [LenW-1:0] mod_sum;
+  logic dump_wrap;
+  logic [SecW-1:0] slew_sec_next;
+  logic [SkippedSumW-1:0] slew_skipped_next;
+  logic slew_crossed;
+  logic slew_ahead;
   logic prep_valid_q;
   logic filling_q;
   logic prep_load;
@@ -151,6 +167,7 @@ module sx_corr_prep
   assign nco = visit_q.nco;
   assign len = LenW'(visit_q.cfg.prim_len_m1) + 1'b1;
   assign dump_len = LenW'(visit_q.cfg.dump_len_m1) + 1'b1;
+  assign sec_len = SecLenW'(visit_q.cfg.sec_len_m1) + 1'b1;
   assign code_rate = visit_q.ctl.code_rate[CodeRateUsedW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,7 +269,7 @@ module sx_corr_prep
         end
       end
 
-      // Commands, slew as whole chips modulo L and D plus the fraction carry
+      // Commands
       PrepCommand: begin
         if (carr_apply) begin
           nco_d.carr_freq = visit_q.ctl.carr_freq;
@@ -263,11 +280,24 @@ module sx_corr_prep
         end
       end
 
+      // Slewed code phase, with the periods and epochs the slew crossed
       PrepPhase: begin
         total = chip_sum_q + LenW'(carry_q);
         mod_total = mod_sum_q + LenW'(carry_q);
         nco_d.code_chip = ChipW'(total >= len ? total - len : total);
-        chip_mod_d = ChipW'(mod_total >= dump_len ? mod_total - dump_len : mod_total);
+        chip_mod_d = ChipW'(dump_wrap ? mod_total - dump_len : mod_total);
+        if (slew_apply) begin
+          nco_d.sec_index = total >= len ? slew_sec_next : slew_sec_q;
+          if (slew_crossed) begin
+            nco_d.epoch = dump_wrap ? slew_epoch_q + 1'b1 : slew_epoch_q;
+            nco_d.acc = '0;
+            nco_d.epoch_sat = 1'b0;
+            nco_d.taps_n = visit_q.cfg.taps_n;
+          end
+          if (slew_ahead) begin
+            nco_d.skipped = slew_skipped_next[SkippedW] ? '1 : SkippedW'(slew_skipped_next);
+          end
+        end
       end
 
       // Void visit: a span of m blocks, at most one boundary
@@ -305,6 +335,19 @@ module sx_corr_prep
 
   // Epoch dropped by a void visit, saturating
   assign skipped_sum = &nco.skipped ? nco.skipped : nco.skipped + 1'b1;
+
+  // Slew across periods and epochs
+  // The slew moves the secondary index by its whole periods and the epoch
+  // count by the boundaries X it crosses, floor(w / D) plus one more when the
+  // chip wraps modulo D. Only a forward X adds to the skipped count. The wrap
+  // modulo D is found a cycle ahead for either fraction carry, to keep the
+  // carry add off the accumulator clear.
+  assign mod_sum = slew_apply ? LenW'(chip_mod_q) + LenW'(slew_mod_dump) : LenW'(chip_mod_q);
+  assign dump_wrap = dump_wrap_q[carry_q];
+  assign slew_sec_next = slew_sec_q == visit_q.cfg.sec_len_m1 ? '0 : slew_sec_q + 1'b1;
+  assign slew_skipped_next = slew_skipped_q + SkippedSumW'(dump_wrap);
+  assign slew_crossed = dump_wrap ? slew_dumps != '1 : slew_dumps != '0;
+  assign slew_ahead = !slew_dumps[SlewDumpsW-1] && (dump_wrap || slew_dumps != '0);
 
   // Tracking settings carried by every dump
   trk_cfg_t visit_trk;
@@ -415,12 +458,23 @@ module sx_corr_prep
       if (slew_apply) begin
         carry_q <= slewed[CodeFracW];
         chip_sum_q <= LenW'(nco.code_chip) + LenW'(slew_mod_len);
-        mod_sum_q <= LenW'(chip_mod_q) + LenW'(slew_mod_dump);
       end else begin
         carry_q <= 1'b0;
         chip_sum_q <= LenW'(nco.code_chip);
-        mod_sum_q <= LenW'(chip_mod_q);
       end
+      mod_sum_q <= mod_sum;
+      dump_wrap_q[0] <= mod_sum >= dump_len;
+      dump_wrap_q[1] <= mod_sum >= LenW'(visit_q.cfg.dump_len_m1);
+    end
+
+    // Slew bases before the wrap, used only when a slew is applied
+    if (state_q == PrepCommand) begin
+      logic [SecLenW-1:0] sec_total;
+
+      sec_total = SecLenW'(nco.sec_index) + SecLenW'(slew_sec);
+      slew_sec_q <= SecW'(sec_total >= sec_len ? sec_total - sec_len : sec_total);
+      slew_epoch_q <= nco.epoch + EpochW'(slew_dumps);
+      slew_skipped_q <= SkippedSumW'(nco.skipped) + SkippedSumW'(slew_dumps[SlewDumpsW-2:0]);
     end
 
     // A void visit of K blocks moves the code by 256 K C and the phase by
@@ -514,7 +568,9 @@ module sx_corr_prep
       .carr_phase_o    (span_phase),
       .carr_freq_o     (span_freq),
       .slew_mod_len_o  (slew_mod_len),
-      .slew_mod_dump_o (slew_mod_dump)
+      .slew_sec_o      (slew_sec),
+      .slew_mod_dump_o (slew_mod_dump),
+      .slew_dumps_o    (slew_dumps)
   );
 
   // The output register takes a visit once the previous one has left

@@ -3,9 +3,10 @@
 // phase and frequency after K blocks, then radix-8 dividers reduce the code
 // position modulo L and D, with the secondary index reduced digit by digit as
 // the quotient of T / L comes out. Without a span only the small reductions
-// run (chip mod D and the slew modulo L and D), and done_o follows start_i by
-// seven cycles instead of fifteen. A span also adds the boundaries it crossed
-// to the epoch count and, saturating, to the skipped count.
+// run (chip mod D, the slew divided by L and D and its periods modulo Ls), and
+// done_o follows start_i by seven cycles instead of fifteen. A span also adds
+// the boundaries it crossed to the epoch count and, saturating, to the
+// skipped count.
 
 `include "sx_assert.svh"
 
@@ -14,7 +15,8 @@ module sx_corr_span
 #(
     localparam int unsigned SpanBlocksW = 24,
     localparam int unsigned CodeRateUsedW = 27,
-    localparam int unsigned CrossedW = 24
+    localparam int unsigned CrossedW = 24,
+    localparam int unsigned SlewDumpsW = 13
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -47,7 +49,9 @@ module sx_corr_span
     output logic        [   CarrPhaseW-1:0] carr_phase_o,
     output logic signed [    CarrFreqW-1:0] carr_freq_o,
     output logic        [        ChipW-1:0] slew_mod_len_o,
-    output logic        [        ChipW-1:0] slew_mod_dump_o
+    output logic        [         SecW-1:0] slew_sec_o,
+    output logic        [        ChipW-1:0] slew_mod_dump_o,
+    output logic signed [   SlewDumpsW-1:0] slew_dumps_o
 );
 
   localparam int unsigned LenW = ChipW + 1;
@@ -75,7 +79,7 @@ module sx_corr_span
   logic [SecLenW-1:0] sec_len;
   logic [PhaseProductW-1:0] carr_step;
   logic slew_negative;
-  logic [SlewChipW-1:0] slew_magnitude;
+  logic [SlewChipW-1:0] slew_folded;
 
   // Operand replicas
   // K fans out to eleven multipliers, C to four and S to three, so each
@@ -169,9 +173,12 @@ module sx_corr_span
   logic small_done;
   logic len_digit_valid;
   logic [2:0] len_digit;
+  logic slew_digit_valid;
+  logic [2:0] slew_digit;
   logic [4:0] unused_digit_valid;
   logic [4:0][2:0] unused_digit;
   logic unused_sec_done;
+  logic unused_slew_sec_done;
 
   logic [8:0] chip_quotient;
   logic [LenW-1:0] chip_remainder;
@@ -185,9 +192,12 @@ module sx_corr_span
   logic [LenW-1:0] dump_remainder;
   logic [CrossedW-1:0] sec_quotient;
   logic [SecLenW-1:0] sec_remainder;
+  logic [CrossedW-1:0] slew_sec_quotient;
+  logic [SecLenW-1:0] slew_sec_remainder;
 
   logic [SecLenW-1:0] sec_sum;
   logic [ChipW-1:0] slew_mod_len;
+  logic [SecW-1:0] slew_sec;
   logic [ChipW-1:0] slew_mod_dump;
 
   logic done_q;
@@ -204,7 +214,9 @@ module sx_corr_span
   logic [CarrPhaseW-1:0] carr_phase_q;
   logic [CarrFreqW-1:0] carr_freq_q;
   logic [ChipW-1:0] slew_mod_len_q;
+  logic [SecW-1:0] slew_sec_q;
   logic [ChipW-1:0] slew_mod_dump_q;
+  logic signed [SlewDumpsW-1:0] slew_dumps_q;
 
   // Lengths and operands
   assign len = LenW'(prim_len_m1_i) + 1'b1;
@@ -214,8 +226,11 @@ module sx_corr_span
   // M is 256 K or 64 K, so only the low 26 bits of S reach the phase
   assign carr_step = decim_i ? carr_freq_i[39:14] : carr_freq_i[41:16];
 
+  // A negative slew w is divided as -w - 1 (its ones' complement), which
+  // gives floor(w / L) as the ones' complement of the quotient and w mod L as
+  // L - 1 minus the remainder, with no add in front of the dividers.
   assign slew_negative = slew_chips_i[SlewChipW-1];
-  assign slew_magnitude = slew_negative ? -slew_chips_i : slew_chips_i;
+  assign slew_folded = slew_chips_i ^ {SlewChipW{slew_negative}};
 
   // Control
   assign small_load = state_q == SpanIdle && start_i;
@@ -416,13 +431,13 @@ module sx_corr_span
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .load_i       (small_load),
-      .dividend_i   (slew_magnitude),
+      .dividend_i   (slew_folded),
       .divisor_i    (len),
       .step_i       (1'b0),
       .digit_i      (3'b0),
       .done_o       (slew_len_done),
-      .digit_valid_o(unused_digit_valid[1]),
-      .digit_o      (unused_digit[1]),
+      .digit_valid_o(slew_digit_valid),
+      .digit_o      (slew_digit),
       .quotient_o   (slew_len_quotient),
       .remainder_o  (slew_len_remainder)
   );
@@ -435,13 +450,13 @@ module sx_corr_span
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .load_i       (small_load),
-      .dividend_i   (slew_magnitude),
+      .dividend_i   (slew_folded),
       .divisor_i    (dump_len),
       .step_i       (1'b0),
       .digit_i      (3'b0),
       .done_o       (slew_dump_done),
-      .digit_valid_o(unused_digit_valid[2]),
-      .digit_o      (unused_digit[2]),
+      .digit_valid_o(unused_digit_valid[1]),
+      .digit_o      (unused_digit[1]),
       .quotient_o   (slew_dump_quotient),
       .remainder_o  (slew_dump_remainder)
   );
@@ -479,8 +494,8 @@ module sx_corr_span
       .step_i       (1'b0),
       .digit_i      (3'b0),
       .done_o       (dump_div_done),
-      .digit_valid_o(unused_digit_valid[3]),
-      .digit_o      (unused_digit[3]),
+      .digit_valid_o(unused_digit_valid[2]),
+      .digit_o      (unused_digit[2]),
       .quotient_o   (dump_quotient),
       .remainder_o  (dump_remainder)
   );
@@ -500,24 +515,53 @@ module sx_corr_span
       .step_i       (len_digit_valid),
       .digit_i      (len_digit),
       .done_o       (unused_sec_done),
-      .digit_valid_o(unused_digit_valid[4]),
-      .digit_o      (unused_digit[4]),
+      .digit_valid_o(unused_digit_valid[3]),
+      .digit_o      (unused_digit[3]),
       .quotient_o   (sec_quotient),
       .remainder_o  (sec_remainder)
   );
 
+  // Periods of the slew modulo Ls, one quotient digit of the slew over L per
+  // step. The last digit lands in the cycle before SpanFinal even without a
+  // span.
+  sx_corr_div #(
+      .DividendW(CrossedW),
+      .DivisorW (SecLenW),
+      .PreW     (1),
+      .Stream   (1'b1)
+  ) u_slew_sec_div (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (small_load),
+      .dividend_i   ('0),
+      .divisor_i    (sec_len),
+      .step_i       (slew_digit_valid),
+      .digit_i      (slew_digit),
+      .done_o       (unused_slew_sec_done),
+      .digit_valid_o(unused_digit_valid[4]),
+      .digit_o      (unused_digit[4]),
+      .quotient_o   (slew_sec_quotient),
+      .remainder_o  (slew_sec_remainder)
+  );
+
   // Final reductions
   assign sec_sum = SecLenW'(sec_i) + sec_remainder;
-  assign slew_mod_len = (slew_negative && slew_len_remainder != '0) ?
-      ChipW'(len - slew_len_remainder) : ChipW'(slew_len_remainder);
-  assign slew_mod_dump = (slew_negative && slew_dump_remainder != '0) ?
-      ChipW'(dump_len - slew_dump_remainder) : ChipW'(slew_dump_remainder);
+
+  // Slew w as floor(w / L) mod Ls, w mod L, w mod D and floor(w / D)
+  assign slew_mod_len = slew_negative ? ChipW'(prim_len_m1_i - ChipW'(slew_len_remainder)) :
+      ChipW'(slew_len_remainder);
+  assign slew_sec = slew_negative ? SecW'(sec_len_m1_i - SecW'(slew_sec_remainder)) :
+      SecW'(slew_sec_remainder);
+  assign slew_mod_dump = slew_negative ? ChipW'(dump_len_m1_i - ChipW'(slew_dump_remainder)) :
+      ChipW'(slew_dump_remainder);
 
   always_ff @(posedge clk_i) begin
     if (state_q == SpanFinal) begin
       start_mod_dump_q <= ChipW'(chip_remainder);
       slew_mod_len_q   <= slew_mod_len;
+      slew_sec_q       <= slew_sec;
       slew_mod_dump_q  <= slew_mod_dump;
+      slew_dumps_q     <= {slew_negative, slew_dump_quotient ^ {(SlewDumpsW - 1) {slew_negative}}};
       if (span_i) begin
         chip_q <= ChipW'(len_remainder);
         frac_q <= position_frac_q;
@@ -575,12 +619,16 @@ module sx_corr_span
   assign carr_phase_o = carr_phase_q;
   assign carr_freq_o = $signed(carr_freq_q);
   assign slew_mod_len_o = slew_mod_len_q;
+  assign slew_sec_o = slew_sec_q;
   assign slew_mod_dump_o = slew_mod_dump_q;
+  assign slew_dumps_o = slew_dumps_q;
 
   // Outputs of the dividers that the span does not need
   logic unused_outputs;
-  assign unused_outputs = ^{slew_len_quotient, slew_dump_quotient, sec_quotient, len_quotient,
+  assign unused_outputs = ^{slew_len_quotient, slew_sec_quotient, sec_quotient, len_quotient,
                             unused_digit_valid, unused_digit, unused_sec_done,
+                            unused_slew_sec_done, slew_sec_remainder[SecW],
+                            slew_len_remainder[ChipW], slew_dump_remainder[ChipW],
                             chip_remainder[ChipW], len_remainder[ChipW], dump_remainder[ChipW]};
 
   `SX_ASSERT(NoStartWhileBusy, start_i |-> state_q == SpanIdle)
@@ -590,6 +638,7 @@ module sx_corr_span
                              carr_rate_i, slew_chips_i, epoch_i, skipped_i}))
   `SX_ASSERT(SpanResultsHeld, state_q != SpanAdd |=> $stable({position_frac_q, phase_q, freq_q}))
   `SX_ASSERT(SpanDoneBound, state_q == SpanPartial |-> ##14 done_o)
+  `SX_ASSERT(SlewSecReady, state_q == SpanFinal |-> !slew_digit_valid)
   `SX_ASSERT(ShortDoneBound, state_q == SpanIdle && start_i && !span_i |-> ##7 done_o)
   `SX_ASSERT_KNOWN(DoneKnown, done_o)
 

@@ -224,9 +224,10 @@ engine takes these steps in order.
 4. *Commands.* Except on the init visit, if the carrier pending bit read with
    the context is set, ``F`` is loaded from ``carr_freq``, and if the slew
    pending bit is set, the code phase moves by the signed slew word ``S``
-   (2^-16 chip). This step runs after a span advance, on the state the span
-   left, and on no-op visits as well, because the visit's context read has
-   already cleared the pending bits. The slew moves the code position as if
+   (2^-16 chip). This step runs after the span advance of step 3, on the
+   state it left, and before the void check of step 5, so a void visit's span
+   starts from the slewed state. It runs on no-op visits as well, because the
+   visit's context read has already cleared the pending bits. The slew moves the code position as if
    the replica had run there, so it carries the secondary index and epoch
    count along. With the unwrapped position ``P = c0 * 2^32 + f0 + S * 2^16``
    and ``T = floor(P / 2^32)``:

@@ -565,8 +565,8 @@ bits        field
 ==========  ==================================================================
 
 Raw dump (type 3), written for each dump whose visit read TRACK[8] set. The
-header carries the full epoch count and the number of epochs that a span
-skipped.
+header carries the full epoch count and the number of epochs skipped since
+the channel's previous dump, by a span or a forward slew.
 
 ==========  ==================================================================
 bits        field
@@ -582,7 +582,7 @@ bits        field
 22:19       generation
 23          pilot channel, the record carries the data arm
 63:32       epoch count
-79:64       epochs skipped by a span, zero otherwise
+79:64       epochs skipped since the channel's previous dump
 80 + 48 k   slot ``k``, for ``k`` = 0 to 8: I, 24 bits, then Q, 24 bits
 ==========  ==================================================================
 

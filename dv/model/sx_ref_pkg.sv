@@ -472,43 +472,73 @@ package sx_ref_pkg;
       return int'($signed(samples.raw(BlockSamples * b0 + n).q));
     endfunction
 
-    // Tick latch from the state at the start of the visit's samples
-    protected function tick_latch_t latch(visit_t v, int m, int boundary, bit invalid);
+    // Tick latch from the state at the start of the visit's samples. The
+    // secondary index and epoch count follow the corrected position, so a
+    // decimated correction that borrows across a boundary steps them back.
+    protected function tick_latch_t latch(visit_t v, int m, bit invalid);
       tick_latch_t tl;
       longint cs;
       longint step;
       longint n;
-      longint r;
-      longint p;
+      longint pos;
+      longint t;
       longint len;
+      longint dlen;
       longint slen;
-      longint code_pos;
       longint step_signed;
       cs = longint'(v.ctl.code_rate) * m;
       step = carr_step(m);
       len = longint'(v.cfg.prim_len_m1) + 1;
+      dlen = longint'(v.cfg.dump_len_m1) + 1;
       slen = longint'(v.cfg.sec_len_m1) + 1;
       n = longint'(v.tick_offset) / m;
-      r = frac + n * cs;
-      p = chip + (r >>> 32);
+      pos = chip * Two32 + frac + n * cs;
+      step_signed = sext32(step);
+      if (m == 4) pos = pos - floor_div(3 * cs, 8);
+      t = floor_div(pos, Two32);
       tl = '0;
       tl.chan = v.chan;
       tl.client = v.client;
       tl.invalid = invalid;
-      tl.sec_index = SecW'((p >= len) ? mod_pos(sec + 1, slen) : sec);
-      tl.epoch = EpochW'((n >= boundary) ? epoch + 1 : epoch);
+      tl.code_chip = ChipW'(mod_pos(t, len));
+      tl.code_frac = CodeFracW'(pos & Mask32);
+      tl.sec_index = SecW'(mod_pos(sec + floor_div(t, len), slen));
+      tl.epoch = EpochW'((epoch + floor_div(t, dlen) - floor_div(chip, dlen)) & Mask32);
       tl.carr_freq = CarrFreqW'(freq);
-      code_pos = mod_pos(p, len) * Two32 + (r & Mask32);
-      step_signed = sext32(step);
       if (m == 4) begin
-        code_pos = mod_pos(code_pos - floor_div(3 * cs, 8), len * Two32);
         tl.carr_phase = CarrPhaseW'((phi + n * step - floor_div(3 * step_signed, 8)) & Mask32);
       end else begin
         tl.carr_phase = CarrPhaseW'((phi + n * step) & Mask32);
       end
-      tl.code_chip = ChipW'(code_pos >>> 32);
-      tl.code_frac = CodeFracW'(code_pos & Mask32);
       return tl;
+    endfunction
+
+    // Slew from the unwrapped position. Every period end it crosses steps
+    // the secondary index and every boundary the epoch count, either way. A
+    // forward crossing counts the epoch in progress and the ones jumped over
+    // as skipped, and a backward one drops the epoch in progress uncounted,
+    // because the replica will run through it again.
+    protected function void slew(visit_t v, longint len, longint dlen, longint slen);
+      longint pos;
+      longint t;
+      longint crossed;
+      longint skipped;
+      pos = chip * Two32 + frac + longint'($signed(v.ctl.slew)) * 65536;
+      t = floor_div(pos, Two32);
+      crossed = floor_div(t, dlen) - floor_div(chip, dlen);
+      frac = pos & Mask32;
+      chip = mod_pos(t, len);
+      sec = mod_pos(sec + floor_div(t, len), slen);
+      epoch = (epoch + crossed) & Mask32;
+      skipped = ep_skipped + ((crossed > 0) ? crossed : 0);
+      if (crossed != 0) begin
+        bit span_kept;
+        span_kept = ep_span;
+        open_epoch(int'(v.cfg.taps_n));
+        ep_span = span_kept;
+      end
+      ep_skipped = (skipped > SkippedMax) ? SkippedMax : skipped;
+      ep_invalid = 1'b1;
     endfunction
 
     function sx_ref_result visit(visit_t v);
@@ -528,7 +558,6 @@ package sx_ref_pkg;
       longint step;
       longint r;
       longint t;
-      longint slewed;
       bit readable_all;
       int boundary;
       nco_t nco;
@@ -576,19 +605,13 @@ package sx_ref_pkg;
 
       // Commands, on no-op visits too, because the context read cleared the bits
       if (!v.init && v.ctl.carr_pending) freq = longint'($signed(v.ctl.carr_freq));
-      if (!v.init && v.ctl.slew_pending) begin
-        slewed = chip * Two32 + frac + longint'($signed(v.ctl.slew)) * 65536;
-        slewed = mod_pos(slewed, len * Two32);
-        chip = slewed >>> 32;
-        frac = slewed & Mask32;
-        ep_invalid = 1'b1;
-      end
+      if (!v.init && v.ctl.slew_pending) slew(v, len, dlen, slen);
 
       if (noop) begin
         res.mode = VisitNoop;
         if (v.tick) begin
           res.tick_valid = 1'b1;
-          res.tick = latch(v, m, visit_samples + 1, 1'b1);
+          res.tick = latch(v, m, 1'b1);
         end
         store(nco);
         res.nco = nco;
@@ -603,7 +626,7 @@ package sx_ref_pkg;
         res.mode = VisitVoid;
         if (v.tick) begin
           res.tick_valid = 1'b1;
-          res.tick = latch(v, m, visit_samples + 1, 1'b1);
+          res.tick = latch(v, m, 1'b1);
         end
         span_advance(v, blocks, m);
       end else begin
@@ -623,7 +646,7 @@ package sx_ref_pkg;
 
         if (v.tick) begin
           res.tick_valid = 1'b1;
-          res.tick = latch(v, m, boundary, spanned);
+          res.tick = latch(v, m, spanned);
         end
 
         compute(v, b0, m, cs, step, len, slen, boundary, visit_samples, res);

@@ -3,39 +3,44 @@
 // Every sample enters each enabled channel's epoch exactly once
 //
 // A dump's epoch count is the previous dump's plus one plus the dump's own
-// skipped count, which only a span dump can carry.
+// skipped count, which only an invalid dump that overlaps a span or a slew
+// can carry. A slew back across a boundary drops the epoch in progress
+// without counting it, so on a channel that slews an invalid dump may also
+// step by less, even backwards.
 class sx_tb_epoch_check;
   localparam longint RecEpochMask = 64'hFFFF_FFFF;
+
+  static function bit slews(sx_tb_chan ch);
+    foreach (ch.live_offset[k]) if (ch.live_offset[k] == PageSlew) return 1'b1;
+    return 1'b0;
+  endfunction
 
   static function void check(sx_tb_chan ch);
     int prev_gen = -1;
     longint prev_epoch = 0;
+    bit slewed = slews(ch);
     foreach (ch.observed[k]) begin
       sx_tb_record rec = ch.observed[k];
       longint epoch = rec.epoch();
       longint skipped = rec.skipped();
-      if (rec.gen() != prev_gen) begin
-        sx_tb_log::check("epoch continuity", epoch == (skipped & RecEpochMask), $sformatf(
-                         "%s gen %0d: first dump has epoch %0d and skipped count %0d",
-                         ch.name,
-                         rec.gen(),
-                         epoch,
-                         skipped
-                         ));
-      end else begin
-        longint moved = (epoch - prev_epoch) & RecEpochMask;
-        sx_tb_log::check("epoch continuity", moved == ((skipped + 1) & RecEpochMask), $sformatf(
-                         "%s gen %0d: epoch %0d after %0d with skipped count %0d",
-                         ch.name,
-                         rec.gen(),
-                         epoch,
-                         prev_epoch,
-                         skipped
-                         ));
-      end
+      longint moved;
+      bit ok;
+      if (rec.gen() != prev_gen) prev_epoch = RecEpochMask;
+      moved = (epoch - prev_epoch) & RecEpochMask;
+      ok = moved == ((skipped + 1) & RecEpochMask);
+      if (slewed && rec.invalid()) ok |= sext32(moved) <= skipped + 1;
+      sx_tb_log::check("epoch continuity", ok, $sformatf(
+                       "%s gen %0d: epoch %0d after %0d with skipped count %0d",
+                       ch.name,
+                       rec.gen(),
+                       epoch,
+                       rec.gen() != prev_gen ? -1 : prev_epoch,
+                       skipped
+                       ));
       sx_tb_log::check(
-          "skipped only on a span dump", skipped == 0 || (rec.span() && rec.invalid()), $sformatf(
-          "%s: skipped count %0d on a dump without the span and invalid flags", ch.name, skipped));
+          "skipped only on a span or slew dump",
+          skipped == 0 || (rec.invalid() && (rec.span() || slewed)), $sformatf(
+          "%s: skipped count %0d on a valid dump or one without a span or slew", ch.name, skipped));
       prev_gen   = rec.gen();
       prev_epoch = epoch;
     end

@@ -161,7 +161,8 @@ The discriminator and loop engine, from `doc/disc.rst` and `doc/loop.rst`.
 `SigClean` (no noise, amplitude in LSB), `SigConst` (`const_i`, `const_q`) and
 `SigRandom` (uniform 4-bit values). `add_sat(sx_sat s)` takes up to twelve
 satellites. An `sx_sat` has `code[]`, `sec[]`, `data_code[]`, `data[]`, `boc`,
-`code_phase` (chips at sample 0), `doppler` (Hz), `doppler_rate` (Hz/s),
+`code_phase` (chips at sample 0), `chip_rate` (chips per second before
+code Doppler, 1.023 MHz unless set), `doppler` (Hz), `doppler_rate` (Hz/s),
 `carr_phase` (cycles), `cn0` (dB-Hz), `amplitude`, `mboc` (1 CBOC(6,1,1/11),
 2 TMBOC(6,1,4/33) on chips 0, 4, 6 and 29 of every 33, for a BOC satellite)
 and `end_time` (seconds, the satellite is gone from then on), and
@@ -181,7 +182,8 @@ Where the specification leaves a choice, the model takes the reading below.
 | tick latch of a visit that spans and then computes | invalid, with the state after the span advance, which is compared |
 | tick that no visit of a channel in the mask carried (its block was void) | invalid record, only its header is compared |
 | saturated flag | set by a clamp of any of the twenty accumulators, reported or not |
-| `skipped` in the NCO state | the count the epoch in progress will report, zero until a span crosses a boundary |
+| `skipped` in the NCO state | the count the epoch in progress will report, zero until a span or a forward slew crosses a boundary |
+| span flag when a slew crosses a boundary | kept, because the new epoch still reports the skipped count of the span |
 | N of an epoch opened by a span | the visit's configured N |
 | span and void check in one visit | two separate span advances, whose skipped counts add up |
 | commands on a no-op visit | applied, and the state is written back with them |

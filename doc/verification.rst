@@ -247,6 +247,18 @@ sys_tick_churn         disables one block before a tick, in its block and one
                        block after, enables just before the tick enable and
                        just after the issue, a re-enable and a search
                        hand-over: records exactly for the wait mask
+sys_tick_wrap          a decimated and a full-rate channel of each client on
+                       one satellite, ticked where the decimated sample reaches
+                       a period start (client 0) and an epoch boundary inside
+                       a period (client 1): both latch the chip, secondary
+                       index and epoch count before the boundary
+sys_slew_period        slews of full-rate pilots across a period end, back
+                       across a period start, and forwards and back across one
+                       and two epoch boundaries with K = 2 and an interval
+                       offset: every dump's epoch and skipped count and the
+                       tick latch follow the slew rules, and the prompt keeps
+                       its sign after the slews that line up with the
+                       satellite's secondary code
 sys_rec_pace           94 units of pilots dumping every 33 chips in the same
                        rounds, N = 4 two-record dumps beside one-record dumps,
                        500-cycle write responses, and moves of both clients

@@ -25,4 +25,5 @@ package sx_tb_pkg;
   `include "sx_tb_tests_rec.svh"
   `include "sx_tb_tests_overrun.svh"
   `include "sx_tb_tests_lost.svh"
+  `include "sx_tb_tests_slew.svh"
 endpackage

@@ -1259,6 +1259,7 @@ function automatic sx_tb_test make_test(string name, sx_tb_vifs vifs, longint se
       if (test == null) test = make_rec_test(name, vifs, seed);
       if (test == null) test = make_overrun_test(name, vifs, seed);
       if (test == null) test = make_lost_test(name, vifs, seed);
+      if (test == null) test = make_slew_test(name, vifs, seed);
       return test;
     end
   endcase

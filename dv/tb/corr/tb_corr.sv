@@ -115,6 +115,8 @@ module tb_corr;
   tb_visit pending[$];
   tb_visit in_flight[$];
   tb_expect expect_of[NumChannels];
+  tb_expect seen_of[NumChannels];
+  bit recording;
   nco_t last_nco[NumChannels];
   bit busy[NumChannels];
   gen_t generation[NumChannels];
@@ -189,6 +191,7 @@ module tb_corr;
                ));
       end
       last_nco[nco_wr_chan] = nco_wr_data;
+      if (recording) seen_of[nco_wr_chan].nco.push_back(nco_wr_data);
       busy[nco_wr_chan] = 1'b0;
       foreach (in_flight[k])
       if (in_flight[k].ch.chan == int'(nco_wr_chan)) begin
@@ -201,6 +204,7 @@ module tb_corr;
       e = expect_of[dump.chan];
       checks++;
       count_dump++;
+      if (recording) seen_of[dump.chan].dump.push_back(dump);
       if (e.dump.size() == 0) fail($sformatf("unexpected dump %s", dump_fields(dump)));
       else begin
         dump_t expected;
@@ -229,6 +233,7 @@ module tb_corr;
       e = expect_of[tick.chan];
       checks++;
       count_tick++;
+      if (recording) seen_of[tick.chan].tick.push_back(tick);
       if (e.tick.size() == 0) fail($sformatf("unexpected tick latch %s", tick_fields(tick)));
       else begin
         tick_latch_t expected;
@@ -690,6 +695,7 @@ module tb_corr;
     engine = new(code_mem, ring);
     foreach (expect_of[c]) begin
       expect_of[c] = new();
+      seen_of[c] = new();
       busy[c] = 1'b0;
       generation[c] = '0;
       phase_of[c] = 3;
@@ -697,6 +703,7 @@ module tb_corr;
     end
     errors = 0;
     checks = 0;
+    recording = 1'b0;
     cycle = 0;
     last_accept = -1;
     idle_percent = 0;

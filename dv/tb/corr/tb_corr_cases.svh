@@ -1504,6 +1504,284 @@ task automatic case_probe(int probe);
   wait_quiet("probe");
 endtask
 
+// Worked checks of recorded outputs, independent of the engine model
+function automatic void expect_state(string name, nco_t got, int chip, bit [31:0] frac, int sec,
+                                     bit [31:0] epoch, int skipped, bit invalid, bit span);
+  checks++;
+  if (got.code_chip != ChipW'(chip) || got.code_frac != frac || got.sec_index != SecW'(sec) ||
+      got.epoch != epoch || got.skipped != SkippedW'(skipped) || got.epoch_invalid != invalid ||
+      got.epoch_span != span)
+    fail($sformatf(
+         "%s\n  expected chip %0d frac %h sec %0d epoch %0d skipped %0d inv %0d span %0d\n  observed %s",
+         name,
+         chip,
+         frac,
+         sec,
+         epoch,
+         skipped,
+         invalid,
+         span,
+         nco_fields(
+             got
+         )
+         ));
+endfunction
+
+function automatic void expect_dump(string name, dump_t got, bit [31:0] epoch, int skipped,
+                                    bit invalid, bit span);
+  checks++;
+  if (got.epoch != epoch || got.skipped != SkippedW'(skipped) || got.invalid != invalid ||
+      got.span != span)
+    fail($sformatf(
+         "%s\n  expected epoch %0d skipped %0d inv %0d span %0d\n  observed %s",
+         name,
+         epoch,
+         skipped,
+         invalid,
+         span,
+         dump_fields(
+             got
+         )
+         ));
+endfunction
+
+function automatic void expect_tick(string name, tick_latch_t got, int chip, bit [31:0] frac,
+                                    int sec, bit [31:0] epoch);
+  checks++;
+  if (got.invalid || got.code_chip != ChipW'(chip) || got.code_frac != frac ||
+      got.sec_index != SecW'(sec) || got.epoch != epoch)
+    fail($sformatf(
+         "%s\n  expected chip %0d frac %h sec %0d epoch %0d\n  observed %s",
+         name,
+         chip,
+         frac,
+         sec,
+         epoch,
+         tick_fields(
+             got
+         )
+         ));
+endfunction
+
+function automatic void clear_seen(int chan);
+  seen_of[chan].nco.delete();
+  seen_of[chan].dump.delete();
+  seen_of[chan].tick.delete();
+endfunction
+
+// Slews across a period end, forward and back, at one chip a block (C = 2^24)
+// with L = D = 64 and Ls = 8. Channel 48 slews +8.5 chips from chip 60 and
+// channel 49 slews -8.5 chips from chip 4 of its second period.
+task automatic case_slew_rule();
+  sx_ref_channel forward;
+  sx_ref_channel back;
+  longint start;
+  sig = new(SigRandom, longint'(seed) + 48);
+  start = next_block;
+  forward = make_channel(
+      48,
+      1'b0,
+      1'b0,
+      1'b0,
+      64,
+      64,
+      8,
+      1000,
+      1010,
+      1020,
+      54,
+      3,
+      32'h0,
+      32'h0,
+      start,
+      3,
+      64'd0,
+      0,
+      32'h0100_0000
+  );
+  back = make_channel(
+      49,
+      1'b0,
+      1'b0,
+      1'b0,
+      64,
+      64,
+      8,
+      1100,
+      1110,
+      1120,
+      62,
+      4,
+      32'h0,
+      32'h0,
+      start,
+      3,
+      64'd0,
+      0,
+      32'h0100_0000
+  );
+  clear_seen(48);
+  clear_seen(49);
+  recording = 1'b1;
+
+  // Six blocks take channel 48 to chip 60 and channel 49 to chip 4 after
+  // its first period end, and the visits of the seventh block apply the slews
+  for (int j = 0; j < 67; j++) begin
+    if (j == 6) begin
+      void'(forward.write_reg(RegSlew, 32'h0008_8000));
+      void'(back.write_reg(RegSlew, 32'hFFF7_8000));
+    end
+    request(forward, start + j);
+    request(back, start + j);
+  end
+  wait_quiet("slew rule");
+  recording = 1'b0;
+
+  // Forward: chip 60 + 8.5 is chip 4.5 of the next period and epoch 1, with
+  // one epoch skipped. Each visit adds a chip, so the dump of epoch 1 comes
+  // from the visit of block 65, which ends at chip 0.5 of the period after.
+  if (seen_of[48].nco.size() != 67) fail("slew rule: channel 48 writebacks missing");
+  else begin
+    expect_state("forward slew, state after the visit of the slew", seen_of[48].nco[6], 5,
+                 32'h8000_0000, 4, 1, 1, 1'b1, 1'b0);
+    expect_state("forward slew, state after the next boundary", seen_of[48].nco[65], 0,
+                 32'h8000_0000, 5, 2, 0, 1'b0, 1'b0);
+  end
+  if (seen_of[48].dump.size() != 1) fail("slew rule: channel 48 should dump once");
+  else expect_dump("forward slew, dump after it", seen_of[48].dump[0], 1, 1, 1'b1, 1'b0);
+
+  // Back: chip 4 - 8.5 is chip 59.5 of the first period and epoch 0 again,
+  // which is not counted as skipped. Epoch 0 is dumped a second time by the
+  // visit of block 10.
+  if (seen_of[49].nco.size() != 67) fail("slew rule: channel 49 writebacks missing");
+  else begin
+    expect_state("back slew, state after the visit of the slew", seen_of[49].nco[6], 60,
+                 32'h8000_0000, 4, 0, 0, 1'b1, 1'b0);
+    expect_state("back slew, state after the next boundary", seen_of[49].nco[10], 0, 32'h8000_0000,
+                 5, 1, 0, 1'b0, 1'b0);
+  end
+  if (seen_of[49].dump.size() != 2) fail("slew rule: channel 49 should dump twice");
+  else begin
+    expect_dump("first epoch of channel 49", seen_of[49].dump[0], 0, 0, 1'b1, 1'b0);
+    expect_dump("back slew, dump after it", seen_of[49].dump[1], 0, 0, 1'b1, 1'b0);
+  end
+endtask
+
+// One decimated tick and its worked latch
+typedef struct {
+  string name;
+  int init_chip;
+  int group;
+  int offset;
+  int chip;
+  bit [31:0] frac;
+  int epoch;
+} tick_case_t;
+
+// Decimated ticks whose corrected position borrows across a boundary, each
+// beside a full-rate channel on the same code phase at the same raw sample.
+// L = 64, D = 32, Ls = 5 and C = 2^25, so a group moves eight chips and the
+// correction of 3 Cs / 8 is 3/256 chip. A full-rate twin starts 3/256 chip
+// behind its decimated channel, so both latch chip T - 3/256 at the tick.
+task automatic case_tick_rule();
+  tick_case_t cases[5];
+  sx_ref_channel chans[$];
+  longint start;
+  // Period start at the first sample of a group (the worked example of the
+  // tick rule), period start inside a group, epoch boundary inside a group,
+  // epoch boundary at the first sample of a group, and no boundary
+  cases[0] = '{"period start at a group start", 40, 3, 0, 63, 32'hFD00_0000, 0};
+  cases[1] = '{"period start inside a group", 44, 2, 512, 63, 32'hFD00_0000, 0};
+  cases[2] = '{"epoch boundary inside a group", 20, 1, 512, 31, 32'hFD00_0000, 0};
+  cases[3] = '{"epoch boundary at a group start", 8, 3, 0, 31, 32'hFD00_0000, 0};
+  cases[4] = '{"no boundary", 40, 1, 400, 51, 32'h1D00_0000, 0};
+  sig = new(SigRandom, longint'(seed) + 52);
+  start = next_block + 4 - next_block % 4;
+  foreach (cases[k]) begin
+    chans.push_back(make_channel(
+                    52 + 2 * k,
+                    1'b0,
+                    1'b1,
+                    1'b0,
+                    64,
+                    32,
+                    5,
+                    2000 + 10 * k,
+                    2000 + 10 * k,
+                    2004 + 10 * k,
+                    cases[k].init_chip,
+                    2,
+                    32'h0,
+                    32'h0,
+                    start,
+                    3,
+                    64'd0,
+                    0,
+                    32'h0200_0000
+                    ));
+    phase_of[52+2*k] = int'((start + 3) % 4);
+    chans.push_back(make_channel(
+                    53 + 2 * k,
+                    1'b0,
+                    1'b0,
+                    1'b0,
+                    64,
+                    32,
+                    5,
+                    2000 + 10 * k,
+                    2000 + 10 * k,
+                    2004 + 10 * k,
+                    cases[k].init_chip - 1,
+                    2,
+                    32'hFD00_0000,
+                    32'h0,
+                    start,
+                    3,
+                    64'd0,
+                    0,
+                    32'h0200_0000
+                    ));
+    clear_seen(52 + 2 * k);
+    clear_seen(53 + 2 * k);
+  end
+  recording = 1'b1;
+
+  // Five groups, with each case's tick on its group and the twin's on the
+  // group's first block
+  for (int g = 0; g < 5; g++) begin
+    foreach (cases[k]) begin
+      bit with_tick;
+      with_tick = cases[k].group == g;
+      request(chans[2*k], start + 4 * g + 3, with_tick, cases[k].offset);
+      for (int j = 0; j < 4; j++) begin
+        request(chans[2*k+1], start + 4 * g + j, with_tick && j == cases[k].offset / 256,
+                cases[k].offset % 256);
+      end
+    end
+  end
+  wait_quiet("tick rule");
+  recording = 1'b0;
+
+  foreach (cases[k]) begin
+    if (seen_of[52+2*k].tick.size() != 1 || seen_of[53+2*k].tick.size() != 1) begin
+      fail($sformatf("tick rule, %s: tick latches missing", cases[k].name));
+    end else begin
+      tick_latch_t decimated;
+      tick_latch_t full_rate;
+      decimated = seen_of[52+2*k].tick[0];
+      full_rate = seen_of[53+2*k].tick[0];
+      expect_tick($sformatf("decimated tick, %s", cases[k].name), decimated, cases[k].chip,
+                  cases[k].frac, 2, cases[k].epoch);
+      expect_tick($sformatf("full-rate tick, %s", cases[k].name), full_rate, cases[k].chip,
+                  cases[k].frac, 2, cases[k].epoch);
+      checks++;
+      if ({decimated.code_chip, decimated.code_frac, decimated.sec_index, decimated.epoch} !=
+          {full_rate.code_chip, full_rate.code_frac, full_rate.sec_index, full_rate.epoch})
+        fail($sformatf("tick rule, %s: the decimated and full-rate latches differ", cases[k].name));
+    end
+  end
+endtask
+
 task automatic run_cases();
   string only;
   bit all;
@@ -1521,6 +1799,8 @@ task automatic run_cases();
   if (all || only == "partition") case_partition();
   if (all || only == "reset") case_reset();
   if (all || only == "short") case_short();
+  if (all || only == "slew_rule") case_slew_rule();
+  if (all || only == "tick_rule") case_tick_rule();
   if (all || only == "random") case_random(12, 400);
   if (!all && only == "probe") begin
     int probe;

@@ -41,6 +41,8 @@ complete block or the oldest one still in the ring.
 | `partition` | code windows that leave the owner's partition |
 | `reset` | core reset in mid-traffic, then a visit in the first cycle after it |
 | `short` | decimated channels moved by one, two and three blocks, each with its short visit |
+| `slew_rule` | slews of +8.5 and -8.5 chips across a period end; the states, dumps and skipped counts are also checked against worked values |
+| `tick_rule` | decimated ticks whose corrected position falls back across a period start or an epoch boundary, each beside a full-rate channel that must latch the same chip, index and count; also checked against worked values |
 | `random` | twelve random channels, live writes, skips, void blocks and re-enables |
 
 Run one case with `+case=NAME` (the end-of-run coverage checks then apply

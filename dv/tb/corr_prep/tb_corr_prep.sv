@@ -36,6 +36,7 @@ module tb_corr_prep;
   int errors = 0;
   longint max_cycles = 20_000_000;
   int num_batches = 1500;
+  int max_errors = 20;
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -155,6 +156,15 @@ module tb_corr_prep;
   int cover_span_on_boundary = 0;
   int cover_skipped_saturated = 0;
   int cover_slew = 0;
+  int cover_slew_forward = 0;
+  int cover_slew_back = 0;
+  int cover_slew_many = 0;
+  int cover_slew_period = 0;
+  int cover_slew_period_back = 0;
+  int cover_slew_on_boundary = 0;
+  int cover_slew_after_span = 0;
+  int cover_slew_noop_cross = 0;
+  int slew_cases_checked = 0;
   int cover_carrier = 0;
   int cover_init_valid = 0;
   int cover_init_invalid = 0;
@@ -171,7 +181,7 @@ module tb_corr_prep;
   function automatic void fail(string message);
     $display("ERROR: cycle %0d: %s", cycle, message);
     errors++;
-    if (errors >= 20) begin
+    if (errors >= max_errors) begin
       $fatal(1, "too many errors");
     end
   endfunction
@@ -182,6 +192,29 @@ module tb_corr_prep;
       $fatal(1, "watchdog: no finish after %0d cycles", cycle);
     end
   end
+
+  // Directed visits carry their worked state after the command step
+  typedef struct {
+    string name;
+    nco_t  nco;
+  } hand_t;
+  hand_t hand_q[$];
+
+  function automatic string nco_text(nco_t n);
+    return $sformatf(
+        "chip %0d frac %h sec %0d epoch %0d skipped %0d inv %0d sat %0d span %0d N %0d acc %s",
+        n.code_chip,
+        n.code_frac,
+        n.sec_index,
+        n.epoch,
+        n.skipped,
+        n.epoch_invalid,
+        n.epoch_sat,
+        n.epoch_span,
+        n.taps_n,
+        n.acc == '0 ? "clear" : "kept"
+    );
+  endfunction
 
   // Expected values of one accepted visit
   function automatic void cover_visit(visit_t v, tb_expect e);
@@ -211,6 +244,16 @@ module tb_corr_prep;
       cover_span_on_boundary++;
     if (e.span_blocks != 0 && e.crossed > 65536) cover_skipped_saturated++;
     if (e.slewed) cover_slew++;
+    if (e.slew_crossed > 0) cover_slew_forward++;
+    if (e.slew_crossed < 0) cover_slew_back++;
+    if (e.slew_crossed > 1 || e.slew_crossed < -1) cover_slew_many++;
+    if (e.slew_periods > 0) cover_slew_period++;
+    if (e.slew_periods < 0) cover_slew_period_back++;
+    if (e.slewed && e.slew_crossed != 0 && e.p.nco.code_frac == 0 &&
+        longint'(e.p.nco.code_chip) % (longint'(v.cfg.dump_len_m1) + 1) == 0)
+      cover_slew_on_boundary++;
+    if (e.slew_crossed != 0 && e.span_blocks != 0) cover_slew_after_span++;
+    if (e.slew_crossed != 0 && e.p.mode == VisitNoop) cover_slew_noop_cross++;
     if (!v.init && v.ctl.carr_pending) cover_carrier++;
     if (v.init && !e.p.nco.epoch_invalid && e.p.mode == VisitCompute && e.span_blocks == 0)
       cover_init_valid++;
@@ -385,6 +428,25 @@ module tb_corr_prep;
   function automatic void on_accept(visit_t v);
     tb_expect e;
     e = prepare(v, ring, mem, part);
+    if (hand_q.size() != 0) begin
+      hand_t h;
+      h = hand_q.pop_front();
+      e.name = h.name;
+      e.hand_valid = 1'b1;
+      e.hand = h.nco;
+      if (e.p.nco != h.nco) begin
+        fail($sformatf(
+             "slew case %s: bench reference disagrees with the worked values\n  worked    %s\n  reference %s",
+             h.name,
+             nco_text(
+                 h.nco
+             ),
+             nco_text(
+                 e.p.nco
+             )
+             ));
+      end
+    end
     expect_report(e);
     e.cross_check = cross_check_on;
     if (cross_check_on) cross_check(v, e);
@@ -481,6 +543,21 @@ module tb_corr_prep;
             got.pilot_window = e.p.pilot_window;
             got.data_window  = e.p.data_window;
             got.sec_window   = e.p.sec_window;
+          end
+          if (e.hand_valid) begin
+            slew_cases_checked++;
+            if (got.nco !== e.hand) begin
+              fail($sformatf(
+                   "slew case %s\n  expected %s\n  observed %s",
+                   e.name,
+                   nco_text(
+                       e.hand
+                   ),
+                   nco_text(
+                       got.nco
+                   )
+                   ));
+            end
           end
           if (got !== e.p) begin
             fail($sformatf(
@@ -890,6 +967,146 @@ module tb_corr_prep;
     measure_latency = 1'b0;
   endtask
 
+  // Directed slews with their results worked by hand from the slew rule. The
+  // visits are full rate on a clean ring, 1 to 8 blocks behind the fill, with
+  // the carrier still so that a span moves only the code.
+  typedef struct {
+    string name;
+    int len;
+    int dlen;
+    int slen;
+    int chip;
+    logic [31:0] frac;
+    int sec;
+    logic [31:0] epoch;
+    int skipped;
+    logic [31:0] slew;
+    int ahead;
+    logic [31:0] code_rate;
+    int want_chip;
+    logic [31:0] want_frac;
+    int want_sec;
+    logic [31:0] want_epoch;
+    int want_skipped;
+    bit new_epoch;
+    bit want_span;
+  } slew_case_t;
+
+  function automatic visit_t slew_case_visit(slew_case_t c, longint block);
+    visit_t v;
+    hand_t  h;
+    v = random_visit(ring, part);
+    v.init = 1'b0;
+    v.short_group = 1'b0;
+    v.tick = 1'b0;
+    v.cfg.decim = 1'b0;
+    v.cfg.prim_len_m1 = ChipW'(c.len - 1);
+    v.cfg.dump_len_m1 = ChipW'(c.dlen - 1);
+    v.cfg.sec_len_m1 = SecW'(c.slen - 1);
+    v.cfg.taps_n = TapsW'(3);
+    v.ctl.code_rate = CodeRateW'(c.code_rate);
+    v.ctl.carr_rate = '0;
+    v.ctl.carr_pending = 1'b0;
+    v.ctl.slew_pending = 1'b1;
+    v.ctl.slew = c.slew;
+    v.block = block_t'(block);
+    v.nco.next_block = block_t'(block - c.ahead);
+    v.nco.carr_freq = '0;
+    v.nco.code_chip = ChipW'(c.chip);
+    v.nco.code_frac = c.frac;
+    v.nco.sec_index = SecW'(c.sec);
+    v.nco.epoch = c.epoch;
+    v.nco.skipped = SkippedW'(c.skipped);
+    v.nco.taps_n = TapsW'(2);
+    v.nco.epoch_invalid = 1'b0;
+    v.nco.epoch_sat = 1'b1;
+    v.nco.epoch_span = 1'b0;
+
+    h.name = c.name;
+    h.nco = v.nco;
+    h.nco.code_chip = ChipW'(c.want_chip);
+    h.nco.code_frac = c.want_frac;
+    h.nco.sec_index = SecW'(c.want_sec);
+    h.nco.epoch = c.want_epoch;
+    h.nco.skipped = SkippedW'(c.want_skipped);
+    h.nco.epoch_invalid = 1'b1;
+    h.nco.epoch_span = c.want_span;
+    if (c.new_epoch) begin
+      h.nco.acc = '0;
+      h.nco.epoch_sat = 1'b0;
+      h.nco.taps_n = TapsW'(3);
+    end
+    hand_q.push_back(h);
+    return v;
+  endfunction
+
+  task automatic run_slew_cases();
+    slew_case_t cases[$];
+    longint fill;
+
+    // Fields as in slew_case_t: lengths, state, slew, blocks ahead, rate, the
+    // worked state, new epoch and span flag
+
+    // Over a period end and back (the worked example of the slew rule)
+    cases.push_back('{"forward over a period end", 64, 64, 8, 60, 32'h0, 3, 100, 0, 32'h0008_8000,
+                    0, 0, 4, 32'h8000_0000, 4, 101, 1, 1, 0});
+    cases.push_back('{"back over a period start", 64, 64, 8, 4, 32'h8000_0000, 4, 101, 0,
+                    32'hFFF7_8000, 0, 0, 60, 32'h0, 3, 100, 0, 1, 0});
+
+    // Over an epoch boundary inside a period, and back to below epoch zero
+    cases.push_back('{"forward over an epoch boundary", 128, 32, 4, 30, 32'h4000_0000, 1, 7, 2,
+                    32'h0003_0000, 0, 0, 33, 32'h4000_0000, 1, 8, 3, 1, 0});
+    cases.push_back('{"back over an epoch boundary", 128, 32, 4, 65, 32'h0, 2, 0, 0, 32'hFFFE_C000,
+                    0, 0, 63, 32'hC000_0000, 2, 32'hFFFF_FFFF, 0, 1, 0});
+
+    // Thousands of chips with L = 64 and D = 32: 78 periods and 156 epochs
+    cases.push_back('{"forward over 78 periods", 64, 32, 5, 10, 32'h0, 0, 1000, 0, 32'h1388_8000, 0,
+                    0, 18, 32'h8000_0000, 3, 1156, 156, 1, 0});
+    cases.push_back('{"back over 78 periods", 64, 32, 5, 18, 32'h8000_0000, 3, 1156, 4,
+                    32'hEC77_8000, 0, 0, 10, 32'h0, 0, 1000, 4, 1, 0});
+    cases.push_back('{"forward over 78 periods, count saturates", 64, 32, 5, 10, 32'h0, 0, 1000,
+                    65500, 32'h1388_8000, 0, 0, 18, 32'h8000_0000, 3, 1156, 65535, 1, 0});
+
+    // Exactly the distance to a boundary, and back onto an epoch start or one
+    // step (2^-16 chip) past it
+    cases.push_back('{"lands on an epoch boundary", 64, 32, 3, 29, 32'h4000_0000, 2, 5, 0,
+                    32'h0002_C000, 0, 0, 32, 32'h0, 2, 6, 1, 1, 0});
+    cases.push_back('{"lands on a period end", 64, 32, 3, 61, 32'h4000_0000, 2, 5, 0, 32'h0002_C000,
+                    0, 0, 0, 32'h0, 0, 6, 1, 1, 0});
+    cases.push_back('{"back onto its own epoch start", 64, 32, 3, 33, 32'h8000_0000, 2, 5, 0,
+                    32'hFFFE_8000, 0, 0, 32, 32'h0, 2, 5, 0, 0, 0});
+    cases.push_back('{"back one step past its epoch start", 64, 32, 3, 33, 32'h8000_0000, 2, 5, 0,
+                    32'hFFFE_7FFF, 0, 0, 31, 32'hFFFF_0000, 2, 4, 0, 1, 0});
+    cases.push_back('{"back one step past a period start", 64, 32, 3, 0, 32'h0, 0, 5, 0,
+                    32'hFFFF_FFFF, 0, 0, 63, 32'hFFFF_0000, 2, 4, 0, 1, 0});
+
+    // On a no-op visit, and after a span in the same visit. The span of 14
+    // blocks at one chip a block crosses chip 32 (epoch 10, one skipped),
+    // and a slew of 40 chips either way then crosses a period end.
+    cases.push_back('{"forward on a no-op visit", 64, 64, 8, 60, 32'h0, 3, 100, 0, 32'h0008_8000,
+                    -3, 0, 4, 32'h8000_0000, 4, 101, 1, 1, 0});
+    cases.push_back('{"back on a no-op visit", 64, 64, 8, 4, 32'h8000_0000, 4, 101, 0,
+                    32'hFFF7_8000, -1, 0, 60, 32'h0, 3, 100, 0, 1, 0});
+    cases.push_back('{"forward after a span", 64, 32, 5, 20, 32'h0, 1, 9, 0, 32'h0028_0000, 14,
+                    32'h0100_0000, 10, 32'h0, 2, 11, 2, 1, 1});
+    cases.push_back('{"back after a span", 64, 32, 5, 20, 32'h0, 1, 9, 0, 32'hFFD8_0000, 14,
+                    32'h0100_0000, 58, 32'h0, 0, 8, 1, 1, 1});
+
+    wait_drained();
+    fill = pick_fill(1'b0);
+    ring.build(fill);
+    blk_tag  = ring.tag;
+    blk_void = ring.voided;
+    show_fill();
+    ready_mode = ReadyAlways;
+    host_mode = HostIdle;
+    visit_gap_percent = 0;
+    cross_check_on = 1'b1;
+    foreach (cases[k]) send_q.push_back(slew_case_visit(cases[k], fill - 1 - k % 8));
+    wait_drained();
+    if (hand_q.size() != 0) fail("slew cases left unchecked");
+  endtask
+
   function automatic void require(string name, longint count, longint minimum);
     $display("  %-28s %0d", name, count);
     if (count < minimum) fail($sformatf("%s: %0d, need at least %0d", name, count, minimum));
@@ -898,6 +1115,7 @@ module tb_corr_prep;
   initial begin
     void'($value$plusargs("batches=%d", num_batches));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("max_errors=%d", max_errors));
     mem = new();
     ring = new();
     engine = new(mem, ring);
@@ -916,6 +1134,7 @@ module tb_corr_prep;
     #(3 * HalfPeriod + 1234);
     rst_n = 1'b1;
     fill_memory();
+    if (!$test$plusargs("no_slew_cases")) run_slew_cases();
 
     for (int index = 0; index < num_batches; index++) begin
       int choice;
@@ -968,6 +1187,15 @@ module tb_corr_prep;
     require("spans ending on a boundary", cover_span_on_boundary, 1);
     require("saturated skip counts", cover_skipped_saturated, 5);
     require("slews", cover_slew, 50);
+    require("slew cases checked", slew_cases_checked, 16);
+    require("slews forward over a boundary", cover_slew_forward, 30);
+    require("slews back over a boundary", cover_slew_back, 30);
+    require("slews over several epochs", cover_slew_many, 20);
+    require("slews forward over a period end", cover_slew_period, 20);
+    require("slews back over a period start", cover_slew_period_back, 20);
+    require("slews onto a boundary", cover_slew_on_boundary, 5);
+    require("slews over a boundary after a span", cover_slew_after_span, 5);
+    require("no-op slews over a boundary", cover_slew_noop_cross, 5);
     require("carrier commands", cover_carrier, 50);
     require("init on a boundary", cover_init_valid, 5);
     require("init off a boundary", cover_init_invalid, 5);

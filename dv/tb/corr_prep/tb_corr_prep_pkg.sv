@@ -45,12 +45,17 @@ package tb_corr_prep_pkg;
     int span_blocks;
     longint crossed;
     bit slewed;
+    longint slew_crossed;
+    longint slew_periods;
     longint void_crossed;
     int short_blocks;
     bit overwritten;
     longint oldest;
     bit report;
     int report_seq;
+    string name;
+    bit hand_valid;
+    nco_t hand;
   endclass
 
   // Carrier phase step per channel sample
@@ -100,6 +105,45 @@ package tb_corr_prep_pkg;
     return x;
   endfunction
 
+  // Slew of the code phase by the signed SLEW word in 2^-16 chip. The
+  // position is not reduced before the index and count are taken from it, so
+  // a slew across period ends steps the secondary index either way. Epochs
+  // jumped forward count as skipped, and epochs jumped back will be run again.
+  function automatic longint slew(visit_t v, ref nco_t n, output longint periods);
+    longint len;
+    longint dlen;
+    longint slen;
+    longint p;
+    longint t;
+    longint x;
+    longint skipped;
+
+    len = longint'(v.cfg.prim_len_m1) + 1;
+    dlen = longint'(v.cfg.dump_len_m1) + 1;
+    slen = longint'(v.cfg.sec_len_m1) + 1;
+
+    p = longint'(n.code_chip) * Two32 + longint'(n.code_frac) +
+        longint'($signed(v.ctl.slew)) * 65536;
+    t = floor_div(p, Two32);
+    x = floor_div(t, dlen) - longint'(n.code_chip) / dlen;
+    periods = floor_div(t, len);
+    n.code_chip = ChipW'(mod_pos(t, len));
+    n.code_frac = CodeFracW'(p);
+    n.sec_index = SecW'(mod_pos(longint'(n.sec_index) + periods, slen));
+    n.epoch = EpochW'(longint'(n.epoch) + x);
+    n.epoch_invalid = 1'b1;
+    if (x == 0) return x;
+
+    if (x > 0) begin
+      skipped   = longint'(n.skipped) + x;
+      n.skipped = SkippedW'(skipped > 65535 ? 65535 : skipped);
+    end
+    n.acc = '0;
+    n.epoch_sat = 1'b0;
+    n.taps_n = v.cfg.taps_n;
+    return x;
+  endfunction
+
   // Steps 1 to 5 of a visit, the state at the first sample of b0 and the
   // windows
   function automatic tb_expect prepare(visit_t v, tb_ring ring, sx_ref_code_mem mem, part_t part);
@@ -114,7 +158,6 @@ package tb_corr_prep_pkg;
     int ahead;
     int blocks;
     bit all_readable;
-    longint position;
 
     e = new();
     e.p = '0;
@@ -160,13 +203,8 @@ package tb_corr_prep_pkg;
       n.carr_freq = v.ctl.carr_freq;
     end
     if (!v.init && v.ctl.slew_pending) begin
-      position = longint'(n.code_chip) * Two32 + longint'(n.code_frac) +
-          longint'($signed(v.ctl.slew)) * 65536;
-      position = mod_pos(position, len * Two32);
-      n.code_chip = ChipW'(position >> 32);
-      n.code_frac = CodeFracW'(position);
-      n.epoch_invalid = 1'b1;
       e.slewed = 1'b1;
+      e.slew_crossed = slew(v, n, e.slew_periods);
     end
 
     if (ahead < 0) begin
@@ -433,6 +471,25 @@ package tb_corr_prep_pkg;
     for (int j = 0; j < NumCorr; j++) begin
       v.nco.acc[j].i = AccW'($urandom());
       v.nco.acc[j].q = AccW'($urandom());
+    end
+
+    // Slews to the next boundary or back to the epoch start, exactly or one
+    // step either side, and slews of up to three periods
+    if (v.ctl.slew_pending && chance(40)) begin
+      longint chip;
+      longint distance;
+      chip = longint'(v.nco.code_chip);
+      v.nco.code_frac[15:0] = '0;
+      choice = roll(4);
+      case (choice)
+        0: distance = (dlen - chip % dlen) * 65536 - longint'(v.nco.code_frac >> 16);
+        1: distance = -((chip % dlen) * 65536 + longint'(v.nco.code_frac >> 16));
+        2: distance = (len - chip) * 65536 - longint'(v.nco.code_frac >> 16);
+        default:
+        distance = (len < 8192 ? pick_range(-3, 3) : pick_range(-1, 1)) * len * 65536 +
+            pick_range(-65536, 65536);
+      endcase
+      v.ctl.slew = 32'(distance + pick_range(-1, 1));
     end
 
     // Block numbers: b1 behind the fill block, mostly readable

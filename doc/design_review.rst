@@ -471,8 +471,8 @@ earlier release without a review of its own. We found nothing to break in
 the tick latch or in the lost posts, in the cases we worked through (a tick at
 a period start, at an epoch boundary and just after a slew or a span, and lost
 posts with a real gap, a tick, a disable, a phase move and a core reset), so
-every finding below is in the slew rule. Their fixes are proposed for the rule
-before it lands, and no test covers them yet.
+every finding below is in the slew rule. Two findings changed the design or
+its documents, and 39 and 41 are left as they are.
 
 .. list-table::
    :header-rows: 1
@@ -494,16 +494,14 @@ before it lands, and no test covers them yet.
        slew of +8.5 chips followed by one of -15 chips on the next visit gives
        the same count.
      - minor
-     - The count is derived instead of accumulated. The NCO state keeps the
-       epoch count ``e_last`` of the channel's last dump (all ones after an
-       enable), and a dump of epoch ``e`` reports ``e - e_last - 1`` as a
-       signed 32-bit difference, taken as 0 when negative and saturated at
-       65,535.
-       Spans and slews in either direction and in any order then give the
-       number of epochs between two dumps. It costs 32 bits of NCO state per
-       channel.
-     - None yet. The directed slew cases of ``corr_prep_unit`` should include
-       a span and a backward slew in one visit.
+     - No change. The skipped count counts the epochs that ended without a
+       dump, and an epoch that a backward slew sends the replica through again
+       can end without a dump twice, so after a slew back the count can exceed
+       the epochs missing from the dumps. The invalid flag marks such a dump.
+       An exact count would need the epoch count of the channel's last dump in
+       its NCO state, 32 more bits a channel.
+     - ``corr_prep_unit`` (forward and backward slews after a 14-block span in
+       the same visit, against the rule).
    * - 40
      - Epoch 99 has been dumped and the channel is at chip 2.0 of epoch 100
        (``D = 64``). A void visit of one block (a span of 6.4 chips) meets a
@@ -515,12 +513,12 @@ before it lands, and no test covers them yet.
        and a count of 0. The two orders dump epoch 100 with different counts
        and correlations.
      - minor
-     - Every span of a visit, the void one included, runs before the slew, and
-       the slew works on the state it left. With the count of 39 the two
-       orders would agree on the count but still not on the sums of the
-       invalid epoch, so the order has to be stated for a bit-exact model.
-     - None yet. ``corr_prep_unit`` should add a void visit with a pending
-       slew.
+     - The order is now stated. Step 4 of :doc:`engine` applies the slew
+       after the span of step 3 and before the void check of step 5, so a void
+       visit's span starts from the slewed state, which is what the
+       preparation does.
+     - ``corr_prep_unit`` (random void visits with pending slews against the
+       bench model, which takes the same order).
    * - 41
      - ``K = 2``, offset 0, 1,023-chip epochs, and the interval of epochs 100
        and 101 is valid. During epoch 102 a slew of -1,023 chips takes the
@@ -534,11 +532,12 @@ before it lands, and no test covers them yet.
        record carries the value, and a slew written just before the host sets
        LOOP[0] hands it to the FLL.
      - minor
-     - The intake marks a channel when it drops one of its dumps or its open
-       interval, and the channel's next queued interval has ``freq_valid``
-       clear and removes the mark. In steady tracking every dump belongs to
-       an interval, so the FLL loses nothing there.
-     - None yet. ``disc_unit`` has no slewed dump sequence.
+     - No change in this release, and listed as a known issue. Any slew moves
+       the code by other than the count's time, and before the slew rule a
+       slew of a whole epoch gave the same result with an unchanged count. The
+       fix would mark a channel whose dump or open interval the intake drops,
+       and clear ``freq_valid`` on its next interval.
+     - None.
    * - 42
      - A channel is enabled at chip 100 of epoch 0 (``L = D = 1,023``), with
        ``K = 20`` and offset 15 from the symbol timing. A slew of -1,500 chips
@@ -552,11 +551,13 @@ before it lands, and no test covers them yet.
        7, 9 to 15 and 17 to 20) can be hit after a backward slew near the
        enable.
      - minor
-     - The intake reduces the epoch count as a signed 32-bit value with a
-       floor modulo, so a count below zero keeps the residue of its epoch.
-       Alignment then holds within 2^31 epochs of the enable (24.8 days of
-       1 ms epochs) instead of 2^32.
-     - None yet.
+     - The intake now reduces the epoch count as a signed 32-bit number, with
+       the remainder from 0 to ``K - 1``, so a count below zero keeps the
+       residue of its epoch (:doc:`disc`). Alignment then holds within 2^31
+       epochs of the enable (24.8 days of 1 ms epochs, 18.7 hours of 32-chip
+       epochs) instead of 2^32.
+     - ``disc_unit`` (counts from -45 across zero and around 2^31, ``K`` of 1,
+       2, 3, 5, 7 and 20, both offsets, and random counts below zero).
    * - 43
      - After the slew of +8.5 chips from chip 60 (``L = D = 64``) the next
        dump is epoch 101 with a skipped count of 1 and the span flag clear.
@@ -568,10 +569,8 @@ before it lands, and no test covers them yet.
        backward slew the step is zero or negative, which that check rejects
        as well.
      - minor
-     - The four documents take the new rule. A dump after a forward slew
-       across a boundary carries the count with the invalid flag and without
-       the span flag, and a count at or below the last one seen follows a
-       backward slew. The checker accepts a step of one plus the count, and a
-       step of zero or less after a backward slew in the model.
-     - None yet. ``sys_slew_period`` runs the checker across both kinds of
-       slew.
+     - The four documents now give the new rule. The scoreboard accepts a
+       skipped count on an invalid dump of a channel that slews, and a smaller
+       step or a step back there.
+     - ``sys_slew_period`` (the checker across slews of both directions over
+       one and two boundaries).

@@ -718,7 +718,10 @@ The scoreboard checks three invariants on every record.
 
 * Every sample enters each enabled channel's epoch exactly once. The checker
   follows each channel's epoch count through its dumps, and every step must
-  be one plus the dump's skipped count, which only a span dump can carry.
+  be one plus the dump's skipped count, which only an invalid dump after a
+  span or a forward slew can carry. On a channel that slews, an invalid dump
+  may also step by less, or back, because a backward slew drops the epoch in
+  progress without counting it.
 * All records of one tick carry one sample index. The checker groups each
   client's tick records by tick number and requires the sample index
   ``TICK_START + k TICK_PERIOD`` in all of them, one record per channel, and

@@ -517,8 +517,10 @@ its documents, and 39 and 41 are left as they are.
        after the span of step 3 and before the void check of step 5, so a void
        visit's span starts from the slewed state, which is what the
        preparation does.
-     - ``corr_prep_unit`` (random void visits with pending slews against the
-       bench model, which takes the same order).
+     - ``corr_prep_unit`` checks its random visits, void ones among them,
+       against a bench model that takes the same order. No cover point counts
+       a void visit with a pending slew, so the case is not known to have
+       run.
    * - 41
      - ``K = 2``, offset 0, 1,023-chip epochs, and the interval of epochs 100
        and 101 is valid. During epoch 102 a slew of -1,023 chips takes the

@@ -47,8 +47,9 @@ carrier state at one sample index.
   1-Mbit code memory partitioned by client, sine-phased BOC(1,1), nine
   quarter-chip taps and a data arm, 24-bit saturating accumulators, a run-time
   dump length with the epoch split at the exact sample, decimated visits over
-  four blocks, and a span advance across gaps of any length that dumps nothing
-  and hands the skipped count to the next dump.
+  four blocks, a span advance across gaps of any length that dumps nothing
+  and hands the skipped count to the next dump, and a code slew that moves the
+  secondary index and epoch count with the code phase.
 - Scheduler: configuration and control contexts in eight 128 x 64
   register-file macros with read-modify-write, carrier and slew pending bits,
   control words owned by the loop while a closed-loop channel is enabled and
@@ -155,6 +156,8 @@ row of the table below.
 | burst spacing from a full backlog | 32 bursts in 239 cycles, every address 8 cycles after the one before from the fourth on | 8 cycles | `make test` (port_unit) |
 | records dropped by client 0 while client 1 answers after 2,000 cycles | 0 | 0 | `make test` (sys_slow_client) |
 | tick code phase of a decimated channel against a full-rate channel on one satellite, 4 ticks | below 0.000001 chip | 0.002 chip | `make test` (sys_tick_decim) |
+| tick latch of a decimated channel whose sample reaches a period start or an epoch boundary, against a full-rate channel on the same satellite | same chip, fraction, secondary index and epoch count | as specified | `make test` (sys_tick_wrap, corr_tick_rule) |
+| slews of full-rate pilots across a period end and start, and across one and two epoch boundaries both ways | every dump's epoch and skipped count and the tick latch as the slew rule gives them, the prompt's sign kept over six valid dumps after each period crossing | as specified | `make test` (sys_slew_period, corr_slew_rule, corr_prep_unit) |
 | records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,608 cycles) | 0 | `make test` (port_unit) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |
@@ -164,7 +167,8 @@ row of the table below.
 | start delay of a job queued by an idle client | 87,749,035 cycles | one maximal job plus 4,000 cycles (133,547,205) | `make test` (search_unit) |
 | start delay of a backlogged client in debt after each job end of a client that is idle there and has its next job counted for the next pick, weights 1:1 | 5,132,879 cycles | the other's quantum and one maximal job plus 4,000 cycles (267,090,410) | `make test` (search_unit) |
 | discriminator and loop update per interval in a 95-interval burst | 73 and 90 cycles | under 1,000 | `make test` (disc_unit, loop_unit) |
-| C/N0 against the model with the power sum past 46 bits (normalization shift of 4 to 12 bits) | within 0.1 dB | bit-exact inputs, 0.1 dB | `make test` (loop_unit) |
+| C/N0 against the model with the power sum past 46 bits (normalization shift of 4 to 12 bits) | within the bound of `doc/loop.rst` (0.076 dB and the normalization's truncation) | bit-exact inputs, that bound | `make test` (loop_unit) |
+| C/N0 against the formula without noise, `K D` from 31 to 20,460 chips, even values among them | 0.062 dB worst | 0.076 dB (two table errors, the output step and the quotient's rounding) | `make test` (loop_cn0_log) |
 | code-phase error of four closed-loop channels at 45 dB-Hz with the 15 MHz band limit, 12 ms after pull-in, RMS and worst, BOC(1,1) and BPSK(1) | 0.00004 and 0.00009 chip, 0.00747 and 0.01240 chip | a figure, not a target | `make test` (sys_code_error_boc, sys_code_error_bpsk) |
 | lost intervals with the loop intake held, owner and other client | 17 counted, cause 10 and 3 flagged records for the owner, nothing for the other client | as many as the scoreboard derives | `make test` (rel_lost_overrun) |
 | ring overrun events of a gap that overwrites the block of a round in progress, and of block posts lost to a front end run faster than specified | one kind-4 event per overwritten block in both rings, cause 3 at both clients, every overlapping dump invalid and none shortened; 4 lost posts, each reported once in both rings | as specified | `make test` (sys_ring_overrun, sys_post_lost) |
@@ -325,6 +329,22 @@ shared with other jobs.
   the code loop has settled.
 - The hand-over writes secondary index 0 and carrier phase 0, because the
   search estimates neither.
+- After a slew the discriminator can set `freq_valid` on an interval whose
+  prompt lies further from the previous one than the epoch counts say (a slew
+  of -1,023 chips between two intervals of `K = 2` gives 3 ms instead of 2),
+  so `freq_err` is then too large for that interval (`doc/design_review.rst`,
+  row 41). No test covers it.
+- A backward slew leaves the skipped count as it was, so after a forward move
+  and a slew back the next dump can count an epoch as skipped that the
+  replica then ran through again (`doc/design_review.rst`, row 39). The dump
+  is flagged invalid.
+- The discriminator reads the epoch count as a signed number in its interval
+  rule, so a count below zero after a backward slew keeps its residue. The
+  coherent intervals then stay aligned for 2^31 epochs after an enable
+  (18.7 hours of 32-chip epochs) when `K` does not divide 2^32.
+- `loop_unit` on seeds 1 and 5 (not listed) fails its check against the
+  simulated signal: the 30 dB-Hz run at 20 ms and `M = 8` averages
+  31.8 dB-Hz, outside its 1.5 dB window. The listed seed passes.
 - The admission proof names only channels 0 to 3 in its commands, the other
   124 never enabled, because its induction step at full width did not
   finish in 17 minutes. The asynchronous FIFO proof starts from one reset,

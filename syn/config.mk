@@ -48,8 +48,9 @@ export MACRO_PLACE_HALO = 2 2
 
 # Hold repair margin
 # The last hold repair runs after global route, and detailed routing then
-# moves hold slack by some picoseconds, so we repair hold to 25 ps.
-export HOLD_SLACK_MARGIN ?= 25
+# moves hold slack by up to about 40 ps on a unit's outputs, so we repair
+# hold to 50 ps.
+export HOLD_SLACK_MARGIN ?= 50
 
 # Layout of one unit at a time
 export CORE_UTILIZATION ?= 40

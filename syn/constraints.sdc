@@ -56,6 +56,12 @@ if {[llength [get_clocks -quiet fe_clk]] > 0} {
   set_max_delay -ignore_clock_latency -from [get_clocks fe_clk] -to $core_clocks $clk_period
   set_false_path -hold -from $core_clocks -to [get_clocks fe_clk]
   set_false_path -hold -from [get_clocks fe_clk] -to $core_clocks
+
+  # Each reset pin also resets the other clock's side through a reset
+  # synchronizer, which asserts at once and retimes only the release, so no
+  # delay bound applies from a reset pin to the other clock.
+  set_false_path -from [get_ports fe_rst_ni] -to $core_clocks
+  set_false_path -from [get_ports rst_ni] -to [get_clocks fe_clk]
 }
 
 # Port delays

@@ -89,6 +89,55 @@ foreach corner {WC BC} {
   }
 }
 
+# Clock crossing
+# Worst slack of the one-period bound each way, per corner
+proc crossing_slack {from to corner} {
+  set worst ""
+  foreach path_end [find_timing_paths -from $from -to $to -path_delay max -scenes $corner \
+                      -group_path_count 1 -endpoint_path_count 1] {
+    if {[$path_end is_path_delay]} {
+      set slack [get_property $path_end slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+  }
+  return $worst
+}
+
+set crossings {}
+if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  set fe_clock [get_clocks fe_clk]
+  set core_clocks [get_clocks {clk clk_launch clk_capture}]
+  foreach corner {WC BC} {
+    foreach {direction from to} [list "fe_clk to core" $fe_clock $core_clocks \
+                                   "core to fe_clk" $core_clocks $fe_clock] {
+      set slack [crossing_slack $from $to $corner]
+      if {$slack eq ""} {
+        fail "no $direction crossing path at the $corner corner"
+      }
+      lappend crossings [format "%s: %s crossing, %s: worst max-delay slack %+.1f ps" \
+        $design $direction $corner $slack]
+    }
+  }
+}
+
+# Port latency per corner
+# The SDC gives each virtual clock the fast tree's latency on one edge, which
+# is optimistic for the outputs' hold at WC and setup at BC. We time again
+# with both edges at the corner's own tree, read back from clk_launch.
+set sdc_text [read_text $results/6_final.sdc]
+foreach {corner edge} {WC late BC early} {
+  if {![regexp [format {set_clock_latency -source -%s (\S+) \[get_clocks \{clk_launch\}\]} $edge] \
+          $sdc_text -> latency]} {
+    fail "no $edge source latency of clk_launch in 6_final.sdc"
+  }
+  set_clock_latency -source $latency [get_clocks {clk_launch clk_capture}]
+  set port_latency($corner) $latency
+  set port_setup($corner) [sta::worst_slack -max -scene $corner]
+  set port_hold($corner) [sta::worst_slack -min -scene $corner]
+}
+
 # Router violations after the last detailed routing pass
 set route_metrics [read_text $logs/5_2_route.json]
 if {![regexp {"detailedroute__route__drc_errors":\s*(\d+)} $route_metrics -> drc]} {
@@ -113,6 +162,20 @@ if {$peak_kb == 0} {
 proc grouped {count} {
   regsub -all {\d(?=(\d{3})+$)} $count {&,} count
   return $count
+}
+
+# Slack as the SDC gives it and with each corner's own port latency
+# The row takes the worse of the two
+foreach corner {WC BC} {
+  foreach {check sdc own} [list setup $setup($corner) $port_setup($corner) \
+                             hold $hold($corner) $port_hold($corner)] {
+    puts [format "%s: %s %s: %+.1f ps with the SDC latencies, %+.1f ps with %.0f ps on both virtual clocks" \
+      $design $corner $check $sdc $own $port_latency($corner)]
+    set ${check}($corner) [expr {min($sdc, $own)}]
+  }
+}
+foreach line $crossings {
+  puts $line
 }
 
 puts "| unit | die | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | router DRC | unrouted nets | peak memory |"

@@ -141,6 +141,31 @@ if {$design eq "sx_top"} {
   }
 }
 
+# Clock crossing
+# Worst slack of the one-period bound each way
+if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  set fe_clock [get_clocks fe_clk]
+  set core_clocks [get_clocks {clk clk_launch clk_capture}]
+  foreach {direction from to} [list "fe_clk to core" $fe_clock $core_clocks \
+                                 "core to fe_clk" $core_clocks $fe_clock] {
+    set worst ""
+    foreach path_end [find_timing_paths -from $from -to $to -path_delay max -scenes WC \
+                        -group_path_count 1 -endpoint_path_count 1] {
+      if {[$path_end is_path_delay]} {
+        set slack [get_property $path_end slack]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+    }
+    if {$worst eq ""} {
+      puts "$design: no $direction crossing path"
+      exit 1
+    }
+    puts [format "%s: worst %s crossing slack %.1f ps" $design $direction $worst]
+  }
+}
+
 set setup_slack [sta::worst_slack -max]
 puts [format "$design: worst setup slack %.1f ps, total negative %.1f ps" \
   $setup_slack [sta::total_negative_slack -max]]

@@ -136,6 +136,20 @@ break          3      counter value at the gap start   2^24 - 1
 
 A break replaces the gap event of the same entry.
 
+Clock crossing timing
+---------------------
+
+The core reads a FIFO entry through its read pointer straight from the
+storage that ``fe_clk_i`` writes, three core cycles after the write pointer
+that announced it (two synchronizer flops and the empty flag). Every path
+between the two clocks is therefore constrained to one core period
+(1,745.6 ps) without clock latency, in both directions, so that the entry
+has settled and the Gray pointer bits reach the other side within one step
+of each other. Hold is not checked between the clocks. A reset pin enters the
+other clock's side only through a reset synchronizer, so its paths to that
+clock are not constrained. ``make synth`` and ``make pnr-report`` report the
+worst slack of the bounded paths in each direction.
+
 Resets
 ------
 

@@ -161,132 +161,140 @@ the RTL.
 Top-level tests
 ---------------
 
-=====================  ==========================================================
-test                   what it shows
-=====================  ==========================================================
-bpsk_boc_e2e           a BPSK(1) and a BOC(1,1) channel from the front-end port
-                       to raw dump records in memory, bit-exact
-multi_round            several channels of both clients in one round
-epoch_edges            epochs ending on the first and on the last sample of a block
-overflow_short         FIFO overflow in mid-epoch (core clock stopped), one span,
-                       later epochs valid and on time
-overflow_long          the same with a gap longer than the 4,096-sample ring
-valid_low_gap          ``fe_valid_i`` low for 1,000 cycles counts as missing samples
-rate_ramp_slew         frequency ramp over many visits, a slew applied once, a slew
-                       followed by a code-rate write, a rate write that keeps the
-                       running frequency
-e1_l1c_1ms             Galileo E1 and L1C pilots dumping every 1 ms with secondary codes
-reset_core, reset_fe   each reset alone in mid-traffic, with an access or a sample in
-                       the first cycle after it
-random_init            short end-to-end run from a random initial state
-axi_backpressure       heavy random backpressure on the manager, ring wrap
-axi_slverr             an error response halts one client's ring only
-ring_window            a client cannot point its ring into the other's memory window
-full_load              exactly 94 units of full-rate and decimated channels of both
-                       clients, latency of every dump against its target
-churn                  bulk decimated disables and full-rate enables by one client
-                       while the other tracks at full quota, moves one at a time
-                       with disables during a move, every enable answer against
-                       the model's rebalancer, latency on every dump
-trk_pullin             BOC(1,1), CBOC and TMBOC pilots and a BPSK(1) channel pull
-                       in from code and Doppler errors in closed loop and stay
-                       locked through Doppler-rate ramps, never on a side peak
-trk_lol                loss of lock of one client's satellite reaches that client
-                       alone, as an event record and its interrupt
-trk_burst              95 visits per round with every channel dumping every 32
-                       chips, no dump or interval lost
-trk_reenable           disable and re-enable in closed loop, the new generation's
-                       dumps match the model until its own first loop update
-sys_burst_latency      94 units with every channel dumping in one round, raw
-                       records, a 500-cycle write response and random AW and W
-                       backpressure: nothing dropped and every dump on time
-sys_slow_client        client 1's ring answers after 2,000 cycles while client 0
-                       runs its peak load at 500 cycles and drops nothing
-sys_error_outstanding  an error response with several bursts outstanding halts
-                       the ring at the last OKAY, and a restart writes on from it
-sys_ring_last_slot     a 16-record ring filled to its last slot with bursts in
-                       flight and slow responses, no unread record overwritten
-sys_slew_freq          a slew and a frequency write before one visit, a frequency
-                       write one visit after a slew, and sixteen slews between
-                       two visits of a decimated channel
-sys_isolation          client 1 cycles enables, fills its ring and gets error
-                       responses while client 0's pages, quota, states and
-                       records are checked throughout
-sys_loop_words         the interval offset in TRACK, LOOP and LOOP_BW with and
-                       without reserved bits, and host control writes dropped
-                       in closed loop and taken again in open loop
-sys_search_handover    a detection handed over to a channel that then tracks
-                       (checked against the satellite and bit-exactly against
-                       the model), and a second one refused by the spent quota
-sys_search_cancel_fft  a fine-frequency job cancelled inside its FFT, timed
-                       from an identical job on the same snapshot
-sys_search_fairness    one client fills its queue, cancels and resubmits,
-                       resubmits after each result and cycles enables, while
-                       the other queues a job from idle: that job starts next
-                       and the share of search time is one half
-sys_search_fair200     client 1 floods its queue and cycles enables while client
-                       0 keeps three jobs queued, all asking to reuse the
-                       snapshot: client 0's share of search time over its 200
-                       jobs at weights 1:1, its start delays, every pick against
-                       the round robin rules, every capture against the tag, and
-                       every window against a planted satellite
-sys_search_fair200_w3  the same at weights 1 (client 0) and 3 (client 1)
-sys_tick_basic         ticks of both clients at 1 ms and 1.5 ms over full-rate and
-                       decimated channels, a start in the past, an empty wait
-                       mask, the tick register rules and the tick cause once
-                       per batch
-sys_tick_decim         one satellite on a full-rate and two decimated BPSK(1)
-                       channels: the tick code phases agree within 0.002 chip
-                       and differ by exactly the 3/8-step correction when the
-                       decimated channel is not centred on its samples
-sys_tick_peak          ticks of both clients in the round where every channel
-                       dumps, at 94 units with a 500-cycle write response;
-                       every tick record arrives and no record is dropped
-sys_tick_span          a FIFO overflow across one client's tick and just before
-                       the other's: both ticks have only invalid records, and
-                       the next ones only valid records
-sys_tick_churn         disables one block before a tick, in its block and one
-                       block after, enables just before the tick enable and
-                       just after the issue, a re-enable and a search
-                       hand-over: records exactly for the wait mask
-sys_tick_wrap          a decimated and a full-rate channel of each client on
-                       one satellite, ticked where the decimated sample reaches
-                       a period start (client 0) and an epoch boundary inside
-                       a period (client 1): both latch the chip, secondary
-                       index and epoch count before the boundary
-sys_slew_period        slews of full-rate pilots across a period end, back
-                       across a period start, and forwards and back across one
-                       and two epoch boundaries with K = 2 and an interval
-                       offset: every dump's epoch and skipped count and the
-                       tick latch follow the slew rules, and the prompt keeps
-                       its sign after the slews that line up with the
-                       satellite's secondary code
-sys_rec_pace           94 units of pilots dumping every 33 chips in the same
-                       rounds, N = 4 two-record dumps beside one-record dumps,
-                       500-cycle write responses, and moves of both clients
-                       whose short visits dump in those rounds: every record
-                       the model gives arrives, both records of each dump on
-                       time
-sys_rec_pace_all       the same with every channel an N = 4 pilot
-sys_search_detect      detecting jobs of client 0 against client 1 flooding
-                       with jobs that find nothing, weights 1:1: client 0's
-                       share of search time and its start delays
-sys_code_error_boc,    code-phase error of a closed-loop BOC(1,1) and BPSK(1)
-sys_code_error_bpsk    channel at 45 dB-Hz with the band limit, from ticks
-                       against the satellite
-sys_ring_overrun       the engine three rounds late behind a front end run
-                       faster than specified, then two gaps that move the
-                       ring on under a round in progress: a gap and a
-                       ring-overrun event in both rings per gap, cause 3 of
-                       each client for each, the channels visited after the
-                       overwrite lose the block with a span dump, and every
-                       other dump equals the model
-sys_post_lost          a front end run faster than specified for long enough
-                       to fill the post queue: one ring-overrun event per
-                       lost block in both rings, a span dump in every
-                       channel for each, and every other dump equals the
-                       model
-=====================  ==========================================================
+=========================  ==========================================================
+test                       what it shows
+=========================  ==========================================================
+bpsk_boc_e2e               a BPSK(1) and a BOC(1,1) channel from the front-end port
+                           to raw dump records in memory, bit-exact
+multi_round                several channels of both clients in one round
+epoch_edges                epochs ending on the first and on the last sample of a block
+overflow_short             FIFO overflow in mid-epoch (core clock stopped), one span,
+                           later epochs valid and on time
+overflow_long              the same with a gap longer than the 4,096-sample ring
+valid_low_gap              ``fe_valid_i`` low for 1,000 cycles counts as missing samples
+rate_ramp_slew             frequency ramp over many visits, a slew applied once, a slew
+                           followed by a code-rate write, a rate write that keeps the
+                           running frequency
+e1_l1c_1ms                 Galileo E1 and L1C pilots dumping every 1 ms with secondary codes
+reset_core, reset_fe       each reset alone in mid-traffic, with an access or a sample in
+                           the first cycle after it
+random_init                short end-to-end run from a random initial state
+axi_backpressure           heavy random backpressure on the manager, ring wrap
+axi_slverr                 an error response halts one client's ring only
+ring_window                a client cannot point its ring into the other's memory window
+full_load                  exactly 94 units of full-rate and decimated channels of both
+                           clients, latency of every dump against its target
+churn                      bulk decimated disables and full-rate enables by one client
+                           while the other tracks at full quota, moves one at a time
+                           with disables during a move, every enable answer against
+                           the model's rebalancer, latency on every dump
+trk_pullin                 BOC(1,1), CBOC and TMBOC pilots and a BPSK(1) channel pull
+                           in from code and Doppler errors in closed loop and stay
+                           locked through Doppler-rate ramps, never on a side peak
+trk_lol                    loss of lock of one client's satellite reaches that client
+                           alone, as an event record and its interrupt
+trk_burst                  95 visits per round with every channel dumping every 32
+                           chips, no dump or interval lost
+trk_reenable               disable and re-enable in closed loop, the new generation's
+                           dumps match the model until its own first loop update
+sys_burst_latency          94 units with every channel dumping in one round, raw
+                           records, a 500-cycle write response and random AW and W
+                           backpressure: nothing dropped and every dump on time
+sys_slow_client            client 1's ring answers after 2,000 cycles while client 0
+                           runs its peak load at 500 cycles and drops nothing
+sys_error_outstanding      an error response with several bursts outstanding halts
+                           the ring at the last OKAY, and a restart writes on from it
+sys_ring_last_slot         a 16-record ring filled to its last slot with bursts in
+                           flight and slow responses, no unread record overwritten
+sys_slew_freq              a slew and a frequency write before one visit, a frequency
+                           write one visit after a slew, and sixteen slews between
+                           two visits of a decimated channel
+sys_isolation              client 1 cycles enables, fills its ring and gets error
+                           responses while client 0's pages, quota, states and
+                           records are checked throughout
+sys_loop_words             the interval offset in TRACK, LOOP and LOOP_BW with and
+                           without reserved bits, and host control writes dropped
+                           in closed loop and taken again in open loop
+sys_search_handover        a detection handed over to a channel that then tracks
+                           (checked against the satellite and bit-exactly against
+                           the model), and a second one refused by the spent quota
+sys_search_cancel_fft      a fine-frequency job cancelled inside its FFT, timed
+                           from an identical job on the same snapshot
+sys_search_fairness        one client fills its queue, cancels and resubmits,
+                           resubmits after each result and cycles enables, while
+                           the other queues a job from idle: that job starts next
+                           and the share of search time is one half
+sys_search_fair200         client 1 floods its queue and cycles enables while client
+                           0 keeps three jobs queued, all asking to reuse the
+                           snapshot: client 0's share of search time over its 200
+                           jobs at weights 1:1, its start delays, every pick against
+                           the round robin rules, every capture against the tag, and
+                           every window against a planted satellite
+sys_search_fair200_w3      the same at weights 1 (client 0) and 3 (client 1)
+sys_search_cancel_flood    the cancelling-flooder run of ``sys_search_fair200_cancel``
+                           for two victim jobs, at weights 1:1 and (``_w3``) 3:1,
+                           with every check of the long run and the picks after a
+                           cancel in the capture judged
+sys_search_rec_chan        jobs of both clients with and without a hand-over,
+                           cancelled while queued and while capturing, with the
+                           channel split at 88: the record's channel field is zero
+                           without a hand-over and relative to the client with one
+sys_tick_basic             ticks of both clients at 1 ms and 1.5 ms over full-rate and
+                           decimated channels, a start in the past, an empty wait
+                           mask, the tick register rules and the tick cause once
+                           per batch
+sys_tick_decim             one satellite on a full-rate and two decimated BPSK(1)
+                           channels: the tick code phases agree within 0.002 chip
+                           and differ by exactly the 3/8-step correction when the
+                           decimated channel is not centred on its samples
+sys_tick_peak              ticks of both clients in the round where every channel
+                           dumps, at 94 units with a 500-cycle write response;
+                           every tick record arrives and no record is dropped
+sys_tick_span              a FIFO overflow across one client's tick and just before
+                           the other's: both ticks have only invalid records, and
+                           the next ones only valid records
+sys_tick_churn             disables one block before a tick, in its block and one
+                           block after, enables just before the tick enable and
+                           just after the issue, a re-enable and a search
+                           hand-over: records exactly for the wait mask
+sys_tick_wrap              a decimated and a full-rate channel of each client on
+                           one satellite, ticked where the decimated sample reaches
+                           a period start (client 0) and an epoch boundary inside
+                           a period (client 1): both latch the chip, secondary
+                           index and epoch count before the boundary
+sys_slew_period            slews of full-rate pilots across a period end, back
+                           across a period start, and forwards and back across one
+                           and two epoch boundaries with K = 2 and an interval
+                           offset: every dump's epoch and skipped count and the
+                           tick latch follow the slew rules, and the prompt keeps
+                           its sign after the slews that line up with the
+                           satellite's secondary code
+sys_rec_pace               94 units of pilots dumping every 33 chips in the same
+                           rounds, N = 4 two-record dumps beside one-record dumps,
+                           500-cycle write responses, and moves of both clients
+                           whose short visits dump in those rounds: every record
+                           the model gives arrives, both records of each dump on
+                           time
+sys_rec_pace_all           the same with every channel an N = 4 pilot
+sys_search_detect          detecting jobs of client 0 against client 1 flooding
+                           with jobs that find nothing, weights 1:1: client 0's
+                           share of search time and its start delays
+sys_code_error_boc,        code-phase error of a closed-loop BOC(1,1) and BPSK(1)
+sys_code_error_bpsk        channel at 45 dB-Hz with the band limit, from ticks
+                           against the satellite
+sys_ring_overrun           the engine three rounds late behind a front end run
+                           faster than specified, then two gaps that move the
+                           ring on under a round in progress: a gap and a
+                           ring-overrun event in both rings per gap, cause 3 of
+                           each client for each, the channels visited after the
+                           overwrite lose the block with a span dump, and every
+                           other dump equals the model
+sys_post_lost              a front end run faster than specified for long enough
+                           to fill the post queue: one ring-overrun event per
+                           lost block in both rings, a span dump in every
+                           channel for each, and every other dump equals the
+                           model
+=========================  ==========================================================
 
 At the top level the two clients take turns, so every search job captures
 its own 8 ms snapshot and takes about 8.2 ms of simulated time.

@@ -177,7 +177,7 @@ row of the table below.
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst setup slack before placement at the slow corner, whole block | +226.6 ps (the manager's `m_bvalid_i` input to the issue pointer), every unit +267.0 ps or more inside and every path between units +472.7 ps or more, on 9fd2be3 (see below) | +175 ps | `make synth` |
-| worst setup slack before placement at the slow corner, each unit synthesized alone | +255.0 ps (sx_search), the other six units +283.9 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc`, `make synth SYNTH_UNIT=sx_search`, `make synth SYNTH_UNIT=sx_sched` |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | +255.0 ps (sx_search), the other six units +268.7 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc`, `make synth SYNTH_UNIT=sx_search`, `make synth SYNTH_UNIT=sx_sched`, `make synth SYNTH_UNIT=sx_corr` |
 | RTL line and branch coverage, and cover points hit | 98.9% (3,371 of 3,410 points, 49 points excluded with reasons), 97 of 97 cover points | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job, and its wait bound (while a client waits, the other client's charges stay below its quantum and one maximal job) at 6-bit costs and 15-bit deficits, with both bounds reached in a cover run at 3-bit costs | 7 of 7 proved, unbounded, and 4 of 4 cover statements reached | all proved | `make formal` |
 | search round robin's wait bound at the full size (36-bit deficits, 27-bit costs) | proved, unbounded (k=2), in 481 s | proved | `make formal-full` |
@@ -211,7 +211,7 @@ except where a row says otherwise.
 |---|---|---|---|---|---|---|
 | sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps | sample lane to the sample counter |
 | sx_sched | 39,605 | 6,090 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +625.2 ps | a client's phase counts to its rebalancer's balance compare, with the phase counts themselves at +676.0 ps (`make synth SYNTH_UNIT=sx_sched` on ffc5d54) |
-| sx_corr | 125,687 | 16,451 | 16 fakeram7_2048x39 | 352 | +286.1 ps | span rate copy to an 8 x 16 span product |
+| sx_corr | 128,554 | 16,755 | 16 fakeram7_2048x39 | 352 | +268.7 ps | span rate copy to an 8 x 16 span product, with the slew's new path (the fraction carry to the secondary index) at +369.9 ps (`make synth SYNTH_UNIT=sx_corr` on a9bab60, before the tick latch change) |
 | sx_disc | 93,615 | 13,831 | 27 fakeregfile_128x64 | 298 | +345.4 ps | interval's ε setting to its product with the peak envelope (`make synth SYNTH_UNIT=sx_disc` on c34e9f3) |
 | sx_loop | 43,221 | 6,256 | 6 fakeregfile_128x64 | 0 | +283.9 ps | loop multiplier operand to its partial product |
 | sx_search | 132,703 | 20,057 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +255.0 ps | coherent Q sum of the grid to the upper half of its square (`make synth SYNTH_UNIT=sx_search` on 7f35a53) |
@@ -382,7 +382,12 @@ shared with other jobs.
   synthesis names them after the wires they drive.
 - The whole-block figures of `make synth` come from 9fd2be3, before the
   report of lost block posts and the overrun report's wrap rule, which add a
-  few registers to `sx_sched_round` and `sx_corr_prep`. The netlist of
+  few registers to `sx_sched_round` and `sx_corr_prep`, and before this
+  release's slew and tick latch changes in `sx_corr_prep`, `sx_corr_span` and
+  `sx_corr_wb`, the signed interval rule in `sx_disc_intake`, the C/N0
+  logarithm's operands and the search record's channel field. They were also
+  timed with the earlier constraints, which cut the clock crossing instead of
+  bounding it. A run on this release's RTL has not been made. The netlist of
   `make gls-top` is older still (341b7ca), before this release's timing
   changes, the ring-overrun event and two small fixes in `sx_port_axi` and
   `sx_search_wdrr`, and has not been simulated again.

@@ -788,7 +788,7 @@ module tb_search;
       automatic int c = int'(rec.client);
       automatic int slot = int'(d[10:8]);
       automatic model_entry_t e = slots[c][slot];
-      automatic int rel = int'(e.job.handover_chan) - (c == 1 ? ChanSplit : 0);
+      automatic int rel = e.job.handover ? int'(e.job.handover_chan) - (c == 1 ? ChanSplit : 0) : 0;
       records_seen++;
       check(d[3:0] == 4'(RecSearch) && d[4] == 1'b0, "record type or gap bit wrong");
       check(d[11] == e.job.handover && int'(d[22:16]) == rel, "hand-over flag or channel wrong");

@@ -455,6 +455,8 @@ module sx_corr_prep
     end
 
     if (state_q == PrepCommand) begin
+      logic [SecLenW-1:0] sec_total;
+
       if (slew_apply) begin
         carry_q <= slewed[CodeFracW];
         chip_sum_q <= LenW'(nco.code_chip) + LenW'(slew_mod_len);
@@ -465,12 +467,8 @@ module sx_corr_prep
       mod_sum_q <= mod_sum;
       dump_wrap_q[0] <= mod_sum >= dump_len;
       dump_wrap_q[1] <= mod_sum >= LenW'(visit_q.cfg.dump_len_m1);
-    end
 
-    // Slew bases before the wrap, used only when a slew is applied
-    if (state_q == PrepCommand) begin
-      logic [SecLenW-1:0] sec_total;
-
+      // Slew bases before the wrap, used only when a slew is applied
       sec_total = SecLenW'(nco.sec_index) + SecLenW'(slew_sec);
       slew_sec_q <= SecW'(sec_total >= sec_len ? sec_total - sec_len : sec_total);
       slew_epoch_q <= nco.epoch + EpochW'(slew_dumps);

@@ -356,12 +356,10 @@ the design and the test that covers it. A run marked *not yet run* has not been 
      - The timing rule named setup only.
      - minor
      - Hold is met at the fast corner after placement.
-     - ``make pnr`` at both corners. The first run of ``sx_sched`` stopped
-       in clock tree synthesis, where hold repair at the fast corner ran out
-       of buffers on paths from the unit's inputs. With the ports referred
-       to virtual clocks, the second passed global route (-7.5 ps hold at
-       the fast corner before detailed route's repair) and did not finish
-       detailed route for lack of memory (see the README).
+     - ``make pnr`` and ``make pnr-report`` at both corners. ``sx_ingest``
+       and ``sx_loop`` meet hold at the slow and fast corners after detailed
+       routing. ``sx_sched`` has not finished a layout and the other units
+       have not been laid out (see the README).
    * - 32
      - With more credits the two clients can ask more of the manager than it
        gives at about 12 cycles per burst. Client 0's 56-record tick batch

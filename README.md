@@ -217,20 +217,24 @@ except where a row says otherwise.
 | sx_search | 132,703 | 20,057 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +255.0 ps | coherent Q sum of the grid to the upper half of its square (`make synth SYNTH_UNIT=sx_search` on 7f35a53) |
 | sx_port | 52,568 | 9,649 | 2 fakeregfile_128x64 | 0 | +361.5 ps | response ID to the ring write pointer |
 
-`make pnr PNR_UNIT=sx_ingest` laid out the sample ingest (9,643 cells and its
-ring macros) through the whole ASAP7 flow: every net routed, no router DRC
-violation, and no setup or hold violation at the slow and fast corners (worst
-setup slack +423 ps), on an earlier release of the RTL. `make pnr
-PNR_UNIT=sx_loop` laid out the loop engine whole on 9134d12 in 2 h 54 min,
-with the loop RTL of this release. Every net is routed with no router DRC
-violation, and setup is met at both corners, but hold fails at the fast
-corner. `make pnr-report PNR_UNIT=sx_loop` gives the row below. `make pnr
-PNR_UNIT=sx_sched` has not finished in two attempts (see the known issues),
-and `sx_disc`, `sx_corr`, `sx_search` and `sx_port` have not been laid out.
+`make pnr PNR_UNIT=sx_ingest` and `make pnr PNR_UNIT=sx_loop` laid out the
+sample ingest and the loop engine whole on 3c1f5d1, whose RTL of both units
+is that of this release, in 14 and 37 minutes on an otherwise quiet
+machine. Both meet every layout check: every net routed, no router DRC
+violation, and no negative setup or hold slack at the slow (WC) and fast
+(BC) corners after detailed routing, with the crossing of the ingest's
+sample FIFO bounded as in the SDC. `make pnr-report PNR_UNIT=<module>` gives
+the rows below. It times the unit's ports twice, with the latencies of the
+SDC and with each corner's own insertion delay on both virtual clocks, and
+each slack column gives the worse of the two. The crossing's worst
+max-delay slack is +1,388.4 ps from `fe_clk` to the core and +1,589.2 ps
+back at the slow corner. The other units have no finished layout (see the
+known issues).
 
-| unit | die | cells | area | utilization | setup slow | hold slow | setup fast | hold fast | router DRC | unrouted nets | peak memory |
+| unit | die | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | router DRC | unrouted nets | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| sx_loop | 140.6 x 140.6 um | 46,752 cells, 6 macros | 8,118 um^2 | 42.3% | +207.6 ps | +51.8 ps | +490.7 ps | -50.4 ps | 0 | 0 | 16.0 GB (detailed route) |
+| sx_ingest | 89.0 x 89.0 um | 15,732 cells, 6 macros | 3,510 um^2 | 46.4% | +710.5 ps | +93.1 ps | +753.9 ps | +16.9 ps | 0 | 0 | 6.6 GB (detailed route) |
+| sx_loop | 140.9 x 140.9 um | 44,690 cells, 6 macros | 7,981 um^2 | 41.4% | +170.5 ps | +45.0 ps | +486.8 ps | +8.1 ps | 0 | 0 | 15.5 GB (detailed route) |
 
 `make synth` synthesizes the whole block `sx_top` with the same constraints
 and keeps the large modules as hierarchy. The run on 9fd2be3, which has this
@@ -395,18 +399,7 @@ shared with other jobs.
   At about 1,470 core cycles a second, `bpsk_boc_e2e` (2.43 M cycles) would
   take about 28 minutes and has not been run on it. The Verilator build
   needs 12 GB, so it cannot run beside a layout on a 24 GB machine.
-- Only the sample ingest meets every layout check. The first layout of
-  `sx_loop` (`make pnr PNR_UNIT=sx_loop`) fails hold at the fast corner. An
-  STA query of its routed database, outside the make targets, finds 563
-  outputs at up to -50.4 ps and 120 flop and macro endpoints at up to
-  -13.2 ps (a register file's write data). The outputs fail because the
-  virtual clock that captures them carries the slow corner's insertion delay
-  of 445 ps at the fast corner too, where the unit's own tree is about
-  160 ps, so the neighbour's capture is taken about 140 ps late. The flow's
-  last hold repair runs after global route, where the worst hold slack was
-  -0.7 ps, and detailed route's wiring moved the internal endpoints to
-  -13.2 ps. `sx_disc`, `sx_corr`, `sx_search` and `sx_port` have not been
-  laid out.
+- `sx_disc`, `sx_corr`, `sx_search` and `sx_port` have not been laid out.
   `make pnr PNR_UNIT=sx_sched` has had two attempts, both on RTL before the
   scheduler's timing changes of 54dab27 and ffc5d54. The second (60,057
   cells after buffering, 44.6% utilization) passed clock tree synthesis and
@@ -415,7 +408,7 @@ shared with other jobs.
   detailed route at 16.97 GB with other jobs beside it. Detailed route
   started again from that global route was stopped after 60 minutes at 20%
   of its first pass. Detailed route of a unit this size needs the machine to
-  itself (16.0 GB for `sx_loop`).
+  itself (15.5 GB for `sx_loop`).
 - The engine cannot fall far enough behind to meet an overwritten block by
   itself. A front end run faster than specified fills the scheduler's
   four-entry post queue first. A block post that finds the queue full is

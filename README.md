@@ -123,7 +123,7 @@ suite again. A test in
 `dv/known_issues.list` is merged only when it passes, and any other test
 without data fails `make coverage`. `make coverage TESTS="a b"` runs just
 those tests instrumented and reports on them alone. CI runs `make formal`
-and `make gls` beside `make test`. The last `.ci/run` took 80 min 41 s on
+and `make gls` beside `make test`. The last `.ci/run` took 49 min 19 s on
 eight cores (see the known issues). `make test-long`
 runs the top-level search fairness tests of `dv/tests_long.list`, which aim
 at 200 victim jobs, and the cancelling-flooder test for 25. They take 10 to
@@ -176,9 +176,9 @@ row of the table below.
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst setup slack before placement at the slow corner, whole block | +226.6 ps (the manager's `m_bvalid_i` input to the issue pointer), every unit +267.0 ps or more inside and every path between units +472.7 ps or more, on 9fd2be3 (see below) | +175 ps | `make synth` |
+| worst setup slack before placement at the slow corner, whole block | +282.9 ps (inside `sx_disc`, the update's run state to the first CORDIC stage), every path between units +671.6 ps or more, on f699339 (see below) | +175 ps | `make synth` |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +255.0 ps (sx_search), the other six units +268.7 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc`, `make synth SYNTH_UNIT=sx_search`, `make synth SYNTH_UNIT=sx_sched`, `make synth SYNTH_UNIT=sx_corr` |
-| RTL line and branch coverage, and cover points hit | 98.9% (3,371 of 3,410 points, 49 points excluded with reasons), 97 of 97 cover points | 90%, every cover point | `make coverage` after `make test` |
+| RTL line and branch coverage, and cover points hit | 98.9% (3,403 of 3,442 points, 49 points excluded with reasons), 97 of 97 cover points, on f699339 | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job, and its wait bound (while a client waits, the other client's charges stay below its quantum and one maximal job) at 6-bit costs and 15-bit deficits, with both bounds reached in a cover run at 3-bit costs | 7 of 7 proved, unbounded, and 4 of 4 cover statements reached | all proved | `make formal` |
 | search round robin's wait bound at the full size (36-bit deficits, 27-bit costs) | proved, unbounded (k=2), in 481 s | proved | `make formal-full` |
 | planted faults, 81 rows (ingest 10, corr 12, sched 11, port 21, disc 9, loop 9, search 9) | 75 killed, 4 proved equivalent (M03, M06, M62, M79), 2 waived (M17, M23) | all killed or proved equivalent, at most two waived | `make mutants` |
@@ -237,33 +237,37 @@ known issues).
 | sx_loop | 140.9 x 140.9 um | 44,690 cells, 6 macros | 7,981 um^2 | 41.4% | +170.5 ps | +45.0 ps | +486.8 ps | +8.1 ps | 0 | 0 | 15.5 GB (detailed route) |
 
 `make synth` synthesizes the whole block `sx_top` with the same constraints
-and keeps the large modules as hierarchy. The run on 9fd2be3, which has this
-release's timing changes of the scheduler and the search engine and the
-ring-overrun event but not the report of lost block posts (a register and a
-one-entry hold in `sx_sched_round` and `sx_corr_prep`) or the overrun
-report's wrap rule, took 2 h 33 min and 3.3 GB at most on a machine shared
-with a layout and the test suite. It gave 528,947 standard cells, 75,610 flops, 724 replica
-flops, 92 macros and 174,135 um^2 with the macros, before driver sizing.
-Every path has at least +175 ps of setup slack before placement at the slow
-corner. The worst is +226.6 ps, from the manager's `m_bvalid_i` input to the
-record port's issue pointer, and the worst inside a unit is +267.0 ps in
-`sx_disc`. The script splits each figure by unit from the instance names
-and reports the worst path between two flops or macros of a unit and the
-worst path into it from the other units. `sx_ingest`, `sx_sched`, `sx_loop`
-and the top module of `sx_disc` fall below the flow's keep size and are
-flattened into the top level, so only their named cells count for them and
-the top level keeps the other 29,987 cells. The flattened units still have
-their flops and macros named, so their paths are complete.
+and keeps the large modules as hierarchy. The run on f699339, the RTL of
+this release, took 1 h 14 min (synthesis 1 h 3 min and 2.0 GB at most) on
+a machine shared with the CI run. It gave 532,114 standard cells, 75,922
+flops, 724 replica flops, 92 macros and 174,575 um^2 with the macros,
+before driver sizing. Every path has at least +175 ps of setup slack before
+placement at the slow corner. The worst is +282.9 ps, inside `sx_disc`
+from the update's run state to the first CORDIC stage, and the worst
+between two units is +671.6 ps, from the port's partition to the engine's
+code memory request. The clock crossing's bound holds with +1,427.8 ps from
+`fe_clk` to the core and +1,584.4 ps back. Hold before placement is
+-49.8 ps at the fast corner on the register ports' inputs, because the core
+clock carries the slow corner's ideal latency until the tree is built, and
+the layout flow repairs hold after clock tree synthesis. The script splits
+each figure by unit from the instance names and reports the worst path
+between two flops or macros of a unit and the worst path into it from the
+other units. `sx_ingest`, `sx_sched`, `sx_loop` and the top module of
+`sx_disc` fall below the flow's keep size and are flattened into the top
+level, so only their named cells count for them and the top level keeps the
+other 30,307 cells. The flattened units still have their flops and macros
+named, so their paths are complete. In `sx_ingest` the bounded crossing
+path is left out of the worst path inside.
 
 | unit | cells | flops | macros | replica flops | area with macros | worst path inside | worst path from the other units |
 |---|---|---|---|---|---|---|---|
-| sx_ingest | 2,226 (named) | 1,830 | 6 fakeregfile_128x64 | 0 | 2,406 um^2 | +346.9 ps, a decimation position to the sample counter | +1,239.3 ps, engine visit to a decimated ring read enable |
-| sx_sched | 31,302 (named) | 6,136 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | 11,725 um^2 | +339.2 ps, last posted block to a tick batch index | +472.7 ps, a client's tick state in the port to a tick batch index |
-| sx_corr | 133,845 | 16,539 | 16 fakeram7_2048x39 | 352 | 72,281 um^2 | +368.6 ps, span rate copy to a span product | +767.5 ps, partition to the code memory request |
-| sx_disc | 95,534 (named) | 13,849 | 27 fakeregfile_128x64 | 298 | 20,629 um^2 | +267.0 ps, update run state to the first CORDIC stage | +914.2 ps, engine dump to an intake slot |
-| sx_loop | 32,281 (named) | 6,343 | 6 fakeregfile_128x64 | 0 | 6,744 um^2 | +432.7 ps, summed frequency to a multiplier operand | +935.7 ps, divider request of the discriminator to the loop's step |
-| sx_search | 142,202 | 20,121 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | 48,435 um^2 | +357.8 ps, queue state to queue state | +897.0 ps, a job from the port to the queue's job store |
-| sx_port | 61,570 | 10,792 | 2 fakeregfile_128x64 | 0 | 9,171 um^2 | +367.4 ps, write response take to the ring write pointer | +819.1 ps, a channel's enable bit to a register read |
+| sx_ingest | 2,226 (named) | 1,830 | 6 fakeregfile_128x64 | 0 | 2,406 um^2 | +565.3 ps, raw ring write address to the sample counter | +1,288.0 ps, engine visit to a decimated ring read enable |
+| sx_sched | 30,981 (named) | 6,169 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | 11,715 um^2 | +411.2 ps, a channel's enable to a client's phase count | +684.2 ps, a client's tick state in the port to a tick batch index |
+| sx_corr | 136,684 | 16,818 | 16 fakeram7_2048x39 | 352 | 72,667 um^2 | +326.1 ps, span rate copy to a span product | +671.6 ps, partition to the code memory request |
+| sx_disc | 95,479 (named) | 13,849 | 27 fakeregfile_128x64 | 298 | 20,625 um^2 | +282.9 ps, update run state to the first CORDIC stage | +916.4 ps, engine dump to an intake slot |
+| sx_loop | 32,131 (named) | 6,343 | 6 fakeregfile_128x64 | 0 | 6,709 um^2 | +350.6 ps, summed frequency to a multiplier operand | +1,083.8 ps, divider request of the discriminator to the loop's step |
+| sx_search | 142,337 | 20,121 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | 48,480 um^2 | +358.1 ps, queue state to a job's price | +903.7 ps, the sample counter to the hand-over's block |
+| sx_port | 61,969 | 10,792 | 2 fakeregfile_128x64 | 0 | 9,207 um^2 | +463.1 ps, write response take to the ring write pointer | +825.5 ps, a channel's enable bit to a register read |
 
 `make gls-top` simulates the netlist of `make synth`. Yosys first flattens
 the platform's cell models into it, because Verilator spends most of its
@@ -353,19 +357,16 @@ shared with other jobs.
   124 never enabled, because its induction step at full width did not
   finish in 17 minutes. The asynchronous FIFO proof starts from one reset,
   so a front-end reset alone in mid-run is covered by simulation only.
-- The coverage figure comes from the data of the last `make test` run
-  before this release's final commit (0e90183). In that run `make coverage`
-  failed, because four exclusions still named the lines that their defaults
-  had left. Its report with the exclusions corrected (68d0c79) gives the
-  figure above. Three excluded defaults of state cases show as hit. The
-  counters also record the evaluations before reset, where the state flops
-  still hold their random initial values.
-- `.ci/run` took 80 min 41 s on 0e90183, against the 60 minutes aimed at,
-  with the timing reports of a whole-block synthesis running beside it. The
-  top-level tests that capture search snapshots (the hand-over, detection,
-  cancel and code-error runs, and the two 25-job fairness runs at about
-  18 minutes each) take 7 to 18 minutes of one core each with the counters,
-  and the 81 planted faults took 34 minutes.
+- Three excluded defaults of state cases show as hit in the coverage report
+  (`rtl/corr/sx_corr.sv` line 209, `rtl/corr/sx_corr_span.sv` line 258 and
+  `rtl/loop/sx_loop.sv` line 315), because the counters also record the
+  evaluations before reset, where the state flops still hold their random
+  initial values.
+- `.ci/run` took 49 min 19 s on f699339, against the 30 minutes aimed at,
+  with a whole-block synthesis running beside it. The top-level tests that
+  capture search snapshots (the hand-over, detection, cancel, fairness and
+  code-error runs) take 5 to 11 minutes of one core each with the counters,
+  and the Verilator build of the register port's bench took 13 minutes.
 - Unit timing before placement moves between runs by several hundred ps on
   paths whose RTL did not change. The CORDIC direction and the ε product of
   `sx_disc` gave +192.4 and +212.1 ps in the `make synth-units` run of
@@ -384,17 +385,9 @@ shared with other jobs.
   of the report, which reach +503.0 and +505.6 ps. `sx_corr` keeps 32 kept
   copies of the carrier rate that the report does not count, because
   synthesis names them after the wires they drive.
-- The whole-block figures of `make synth` come from 9fd2be3, before the
-  report of lost block posts and the overrun report's wrap rule, which add a
-  few registers to `sx_sched_round` and `sx_corr_prep`, and before this
-  release's slew and tick latch changes in `sx_corr_prep`, `sx_corr_span` and
-  `sx_corr_wb`, the signed interval rule in `sx_disc_intake`, the C/N0
-  logarithm's operands and the search record's channel field. They were also
-  timed with the earlier constraints, which cut the clock crossing instead of
-  bounding it. A run on this release's RTL has not been made. The netlist of
-  `make gls-top` is older still (341b7ca), before this release's timing
-  changes, the ring-overrun event and two small fixes in `sx_port_axi` and
-  `sx_search_wdrr`, and has not been simulated again.
+- `make gls-top` last ran on the netlist of 341b7ca, before this release's
+  timing changes, the ring-overrun event, the slew and tick latch changes
+  and several small fixes, and has not been run on the netlist of f699339.
 - The whole-block netlist runs only `two_client_dumps` in `make gls-top`.
   At about 1,470 core cycles a second, `bpsk_boc_e2e` (2.43 M cycles) would
   take about 28 minutes and has not been run on it. The Verilator build

@@ -306,8 +306,10 @@ the design and the test that covers it. A run marked *not yet run* has not been 
      - The engine and the search engine routed only as sub-blocks leave the
        nets between the sub-blocks unrouted and untimed.
      - serious
-     - Both are routed whole at a reduced size set by their parameters, from
-       the one config and SDC, and their full size is timed in synthesis.
+     - Both are to be routed whole at a reduced size set by their
+       parameters, from the one config and SDC, with their full size timed
+       in synthesis. ``make pnr`` has no parameter override yet, so neither
+       has been laid out.
      - ``make pnr`` of ``sx_corr`` and ``sx_search`` at reduced size,
        *not yet run*.
    * - 27

@@ -480,8 +480,7 @@ equal the model.
 
 The 200-job runs take about 15 minutes each on a quiet machine, so they sit
 in ``dv/tests_long.list`` and run by ``make test-long``, outside CI, together
-with the two 19 ms runs above and the same cancelling-flooder test for 25
-victim jobs (``sys_search_fair_cancel`` and ``sys_search_fair_cancel_w3``),
+with the same cancelling-flooder test for 25 victim jobs (``sys_search_fair_cancel`` and ``sys_search_fair_cancel_w3``),
 which fail their job count as the long runs do and are listed as known
 issues. ``make test`` runs the cancelling-flooder test at both weights for two
 victim jobs (``sys_search_cancel_flood`` and ``sys_search_cancel_flood_w3``,
@@ -912,12 +911,10 @@ per core beside them, so only the top build stays on the serial path. A
 schedule of that run's test times through the new runner gives 28 minutes
 without counters, and 41 to 46 minutes with the top-level tests 1.47 to
 1.64 times slower, the unit tests up to 1.3 times and the builds 1.5 times.
-Scaled to the 40 minutes of the last quiet CI run, that is 43 to 48 minutes.
 ``.ci/run`` also runs ``make formal`` and ``make gls`` beside the suite,
 which takes their few minutes off the serial path, and ``make coverage``
-adds under a minute of merging. That puts a quiet CI run at 55 to 60
-minutes, so at the higher ratio it reaches the hour. The figure is an estimate
-from the runs above, and the README gives the time of the last full CI run.
+adds under a minute of merging. The README gives the time of the last full
+CI run.
 
 Exclusions
 ~~~~~~~~~~

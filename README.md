@@ -126,7 +126,7 @@ those tests instrumented and reports on them alone. CI runs `make formal`
 and `make gls` beside `make test`. The last `.ci/run` took 49 min 19 s on
 eight cores (see the known issues). `make test-long`
 runs the top-level search fairness tests of `dv/tests_long.list`, which aim
-at 200 victim jobs, and the cancelling-flooder test for 25. They take 10 to
+at 200 victim jobs, and the cancelling-flooder tests for 25. They take 10 to
 15 minutes each and stay outside CI, and `make test` runs the
 cancelling-flooder test for two victim jobs with the same checks. `make mutants`
 runs the planted faults of `dv/mutants/mutants.tsv`. A single testbench

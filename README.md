@@ -177,13 +177,13 @@ row of the table below.
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst setup slack before placement at the slow corner, whole block | +282.9 ps (inside `sx_disc`, the update's run state to the first CORDIC stage), every path between units +671.6 ps or more, on f699339 (see below) | +175 ps | `make synth` |
-| worst setup slack before placement at the slow corner, each unit synthesized alone | +255.0 ps (sx_search), the other six units +268.7 ps or more, in the table below | +175 ps | `make synth-units`, `make synth SYNTH_UNIT=sx_disc`, `make synth SYNTH_UNIT=sx_search`, `make synth SYNTH_UNIT=sx_sched`, `make synth SYNTH_UNIT=sx_corr` |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | +214.3 ps (sx_disc), the other six units +259.3 ps or more, in the table below, on 5312169 | +175 ps | `make synth-units` |
 | RTL line and branch coverage, and cover points hit | 98.9% (3,403 of 3,442 points, 49 points excluded with reasons), 97 of 97 cover points, on f699339 | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job, and its wait bound (while a client waits, the other client's charges stay below its quantum and one maximal job) at 6-bit costs and 15-bit deficits, with both bounds reached in a cover run at 3-bit costs | 7 of 7 proved, unbounded, and 4 of 4 cover statements reached | all proved | `make formal` |
 | search round robin's wait bound at the full size (36-bit deficits, 27-bit costs) | proved, unbounded (k=2), in 481 s | proved | `make formal-full` |
 | planted faults, 81 rows (ingest 10, corr 12, sched 11, port 21, disc 9, loop 9, search 9) | 75 killed, 4 proved equivalent (M03, M06, M62, M79), 2 waived (M17, M23) | all killed or proved equivalent, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
-| two-client top-level test and a reset from X on the synthesized whole block | 2 of 2 pass (12 dumps of both clients compared with the model, every control output known from reset on) | all pass | `make gls-top` |
+| two-client top-level test and a reset from X on the synthesized whole block | 2 of 2 pass (12 dumps of both clients compared with the model, every control output known from reset on), on the netlist of f699339 | all pass | `make gls-top` |
 
 The latency targets run from the front-end edge that delivers an epoch's
 last sample to the acceptance of the last write beat of its record, as
@@ -204,18 +204,18 @@ latency until then, so the latency cancels in these figures. Registers that
 fan out across a datapath (a sum token, a stage tag, a CORDIC direction) are
 copied per slice, named `*_rep_q` and kept through synthesis by `(* keep *)`
 on their `always_ff`, and the report counts them. The figures below come
-from one run of `make synth-units` on the RTL of this release (cf13e5e),
-except where a row says otherwise.
+from one run of `make synth-units` on 5312169, whose RTL is that of this
+release, in 17 minutes with three units at a time.
 
 | unit | cells | flops | macros | replica flops | worst setup slack | worst path |
 |---|---|---|---|---|---|---|
-| sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps | sample lane to the sample counter |
-| sx_sched | 39,605 | 6,090 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +625.2 ps | a client's phase counts to its rebalancer's balance compare, with the phase counts themselves at +676.0 ps (`make synth SYNTH_UNIT=sx_sched` on ffc5d54) |
-| sx_corr | 128,554 | 16,755 | 16 fakeram7_2048x39 | 352 | +268.7 ps | span rate copy to an 8 x 16 span product, with the slew's new path (the fraction carry to the secondary index) at +369.9 ps (`make synth SYNTH_UNIT=sx_corr` on a9bab60, before the tick latch change) |
-| sx_disc | 93,615 | 13,831 | 27 fakeregfile_128x64 | 298 | +345.4 ps | interval's ε setting to its product with the peak envelope (`make synth SYNTH_UNIT=sx_disc` on c34e9f3) |
-| sx_loop | 43,221 | 6,256 | 6 fakeregfile_128x64 | 0 | +283.9 ps | loop multiplier operand to its partial product |
-| sx_search | 132,703 | 20,057 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +255.0 ps | coherent Q sum of the grid to the upper half of its square (`make synth SYNTH_UNIT=sx_search` on 7f35a53) |
-| sx_port | 52,568 | 9,649 | 2 fakeregfile_128x64 | 0 | +361.5 ps | response ID to the ring write pointer |
+| sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps | decimation lane to the sample counter |
+| sx_sched | 39,610 | 6,123 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +584.0 ps | a client's phase count to its rebalancer's balance compare |
+| sx_corr | 128,447 | 16,769 | 16 fakeram7_2048x39 | 352 | +259.3 ps | span rate copy to a span product |
+| sx_disc | 91,371 | 13,831 | 27 fakeregfile_128x64 | 298 | +214.3 ps | peak envelope to its product with the interval's ε setting |
+| sx_loop | 43,376 | 6,256 | 6 fakeregfile_128x64 | 0 | +311.0 ps | loop multiplier operand to its partial product |
+| sx_search | 133,547 | 20,057 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +268.5 ps | FFT butterfly operand copy to its quarter product |
+| sx_port | 61,289 | 10,791 | 2 fakeregfile_128x64 | 0 | +297.8 ps | write response take to the ring write pointer |
 
 `make pnr PNR_UNIT=sx_ingest` and `make pnr PNR_UNIT=sx_loop` laid out the
 sample ingest and the loop engine whole on 3c1f5d1, whose RTL of both units
@@ -283,16 +283,17 @@ the netlist in Icarus with the platform's four-state cells
 the three bus ports, `fe_accept_o` and `irq_o` to be known from the second
 cycle of reset on, then reads six reset values and writes one register on
 each port. It needs the netlist of `make synth` and stays out of CI. The
-figures below come from its steps, run one by one on the netlist of 341b7ca (not yet as one command), on a machine
-shared with other jobs.
+figures below come from one run of `make gls-top` on the netlist of
+f699339, the RTL of this release, which took 34 minutes in all on an
+otherwise quiet machine.
 
 | step | wall time | peak memory |
 |---|---|---|
-| Yosys flattening of the cells | 4 min | below the Verilator build's |
-| Verilator build | 17 min conversion, 15 min C++ | 12.0 GB |
-| `two_client_dumps` (311,924 core cycles) | 3 min 33 s | 38 MB |
-| Icarus build | 1 min 43 s | 5.9 GB |
-| reset from X (2,140 core cycles) | 12 min 32 s | 2.2 GB |
+| Yosys flattening of the cells | 2 min 15 s | below the Verilator build's |
+| Verilator build | 11 min elaboration and conversion, 11 min C++ | 12.0 GB |
+| `two_client_dumps` (311,924 core cycles) | 2 min 11 s | 38 MB |
+| Icarus build | under 1 min | not measured |
+| reset from X (2,140 core cycles) | 8 min 8 s | not measured |
 
 ## Known issues
 
@@ -367,30 +368,19 @@ shared with other jobs.
   capture search snapshots (the hand-over, detection, cancel, fairness and
   code-error runs) take 5 to 11 minutes of one core each with the counters,
   and the Verilator build of the register port's bench took 13 minutes.
-- Unit timing before placement moves between runs by several hundred ps on
-  paths whose RTL did not change. The CORDIC direction and the ε product of
-  `sx_disc` gave +192.4 and +212.1 ps in the `make synth-units` run of
-  cf13e5e and +376.7 and +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on
-  c34e9f3. In `make synth SYNTH_UNIT=sx_sched` the last posted block
-  reached client 0's tick index at +404.0 ps on 9134d12, and on 54dab27,
-  which changed only the executor and the budget, that endpoint is not
-  among the 1,000 worst, which end at +1,043.7 ps. In
-  `make synth SYNTH_UNIT=sx_search` the upper 16 x 8 half of
-  the grid's square of a coherent Q sum gave +436.7 ps on 18dfd3c and
-  +255.0 ps on 7f35a53 at the same endpoint, with the grid unchanged
-  between the two, so `sx_search` now meets the margin by 80 ps. The two
-  paths that were the unit's slowest before, the bin offset product of the
-  pass set-up and the queue state to the round robin's spend cost, are now
-  cut by registers. In both runs they lie outside the 1,000 worst endpoints
-  of the report, which reach +503.0 and +505.6 ps. `sx_corr` keeps 32 kept
-  copies of the carrier rate that the report does not count, because
-  synthesis names them after the wires they drive.
-- `make gls-top` last ran on the netlist of 341b7ca, before this release's
-  timing changes, the ring-overrun event, the slew and tick latch changes
-  and several small fixes, and has not been run on the netlist of f699339.
+- Unit timing before placement moves between runs by up to a few hundred
+  ps on paths whose RTL did not change. The ε product of `sx_disc` gave
+  +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on c34e9f3 and +214.3 ps in
+  the `make synth-units` run of 5312169, with no change to that product
+  between them, so in the last run `sx_disc` meets the 175 ps margin by
+  39 ps. In `make synth SYNTH_UNIT=sx_search` the grid's square of a
+  coherent Q sum gave +436.7 ps on 18dfd3c and +255.0 ps on 7f35a53 with
+  the grid unchanged. `sx_corr` keeps 32 kept copies of the carrier rate
+  that the report does not count, because synthesis names them after the
+  wires they drive.
 - The whole-block netlist runs only `two_client_dumps` in `make gls-top`.
-  At about 1,470 core cycles a second, `bpsk_boc_e2e` (2.43 M cycles) would
-  take about 28 minutes and has not been run on it. The Verilator build
+  At about 2,380 core cycles a second, `bpsk_boc_e2e` (2.43 M cycles) would
+  take about 17 minutes and has not been run on it. The Verilator build
   needs 12 GB, so it cannot run beside a layout on a 24 GB machine.
 - `sx_disc`, `sx_corr`, `sx_search` and `sx_port` have not been laid out.
   `make pnr PNR_UNIT=sx_sched` has had two attempts, both on RTL before the

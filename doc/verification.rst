@@ -480,8 +480,9 @@ equal the model.
 
 The 200-job runs take about 15 minutes each on a quiet machine, so they sit
 in ``dv/tests_long.list`` and run by ``make test-long``, outside CI, together
-with the same cancelling-flooder test for 25 victim jobs (``sys_search_fair_cancel`` and ``sys_search_fair_cancel_w3``),
-which fail their job count as the long runs do and are listed as known
+with the same cancelling-flooder test for 25 victim jobs
+(``sys_search_fair_cancel`` and ``sys_search_fair_cancel_w3``), which fail
+their job count as the long runs do and are listed as known
 issues. ``make test`` runs the cancelling-flooder test at both weights for two
 victim jobs (``sys_search_cancel_flood`` and ``sys_search_cancel_flood_w3``,
 ``+victim_jobs=2``), with every check of the long runs, and these pass. They

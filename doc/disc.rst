@@ -50,7 +50,8 @@ Each channel has two coherent-sum entries in a one-read one-write RAM (256 x
 the ten correlators' I and Q sums plus the interval's bookkeeping). One entry
 accumulates while the other may hold a finished interval that waits for the
 update stage. Per-channel flops say which entry accumulates, whether an
-interval is open and whether a finished one is pending.
+interval is open, whether a finished one is pending and whether the
+channel's last dump finished an interval.
 
 Dumps enter two slots and are taken one at a time. The intake spends 14
 cycles on a dump: eight to reduce the epoch count modulo ``K``, then a read,
@@ -377,10 +378,24 @@ mantissas are ``I >>> s`` and ``Q >>> s`` (arithmetic shift). Then
 and ``freq_err`` is the CORDIC angle of ``(dot, cross)`` in 2^-16 cycle per
 interval, four-quadrant for pilots and two-quadrant for data channels. It is
 the phase advance from the previous interval's prompt to this one.
-``freq_valid`` is set when the previous interval belongs to the same
-generation, was valid and started exactly ``K`` epochs before this one (on
-the low 16 bits of the epoch count), and this interval is valid. Otherwise
-``freq_err`` is 0. ``first`` is set when, at the time the update stage takes
+``freq_valid`` is set when this interval is valid and directly follows a
+valid interval of the same generation that started exactly ``K`` epochs
+before it (on the low 16 bits of the epoch count). Otherwise ``freq_err`` is
+0. An interval directly follows the previous one when the channel's dump
+that the intake handled just before its first dump finished an interval, and
+no dump of the channel was dropped for full slots in between.
+
+Direct succession matters after a slew back, because the replica then runs
+through epochs again and the counts repeat. A rerun dump that opens no
+interval is dropped, and so is an open interval that a rerun dump does not
+continue, so the next interval does not directly follow. For example, with ``K = 2``,
+offset 0 and the interval of epochs 6 and 7 finished, a slew of one epoch
+back during epoch 8 takes the count back to 7. The rerun epoch 7 is dropped,
+and the interval of epochs 8 and 9 starts ``K`` epochs after the previous
+one by count but three epochs after it in time, so its ``freq_valid`` is
+clear. The interval of epochs 10 and 11 directly follows it again.
+
+``first`` is set when, at the time the update stage takes
 the interval, no earlier interval of its generation has been processed since
 the channel's enable last rose.
 

@@ -187,6 +187,7 @@ module sx_disc_intake
   logic [NumChannels-1:0] pending_q;
   logic [NumChannels-1:0] lost_q;
   logic [NumChannels-1:0] dropped_q;
+  logic [NumChannels-1:0] finished_q;
   logic [NumChannels-1:0] enabled_q;
   logic [NumChannels-1:0] enable_rise;
   chan_t chan;
@@ -290,6 +291,7 @@ module sx_disc_intake
       ram_wr_data.start_epoch = work_q.epoch;
       ram_wr_data.taps_n      = work_q.taps_n;
       ram_wr_data.invalid     = work_q.invalid;
+      ram_wr_data.follows     = finished_q[chan] && !lost_q[chan];
       ram_wr_data.saturated   = work_q.saturated;
     end else begin
       ram_wr_data.invalid = stored_q.invalid || work_q.invalid || lost_q[chan] ||
@@ -391,19 +393,25 @@ module sx_disc_intake
   assign done_stale_o  = !head_current || !head_pending;
 
   // A disabled channel forgets its open interval and its lost flag
+  // An interval follows its channel's previous one only when the dump before
+  // its first finished that interval. A backward slew reruns epochs whose
+  // dumps the intake drops, and the epoch counts alone would not show it.
   logic [NumChannels-1:0] open_d;
   logic [NumChannels-1:0] lost_d;
   logic [NumChannels-1:0] pending_d;
   logic [NumChannels-1:0] dropped_d;
+  logic [NumChannels-1:0] finished_d;
 
   always_comb begin
-    open_d    = open_q;
-    lost_d    = lost_q;
-    pending_d = pending_q;
-    dropped_d = dropped_q;
+    open_d     = open_q;
+    lost_d     = lost_q;
+    pending_d  = pending_q;
+    dropped_d  = dropped_q;
+    finished_d = finished_q;
     if (writing) begin
-      open_d[chan] = (continues_q || starts_q) && !finishes_q;
-      lost_d[chan] = 1'b0;
+      open_d[chan]     = (continues_q || starts_q) && !finishes_q;
+      lost_d[chan]     = 1'b0;
+      finished_d[chan] = finishes_q;
     end
     if (dump_lost) begin
       lost_d[dump_i.chan] = 1'b1;
@@ -421,22 +429,25 @@ module sx_disc_intake
     open_d &= enabled_i;
     lost_d &= enabled_i;
     dropped_d &= enabled_i;
+    finished_d &= enabled_i;
     pending_d &= ~enable_rise;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q    <= '0;
-      pending_q <= '0;
-      lost_q    <= '0;
-      dropped_q <= '0;
-      enabled_q <= '0;
+      open_q     <= '0;
+      pending_q  <= '0;
+      lost_q     <= '0;
+      dropped_q  <= '0;
+      finished_q <= '0;
+      enabled_q  <= '0;
     end else begin
-      open_q    <= open_d;
-      lost_q    <= lost_d;
-      pending_q <= pending_d;
-      dropped_q <= dropped_d;
-      enabled_q <= enabled_i;
+      open_q     <= open_d;
+      lost_q     <= lost_d;
+      pending_q  <= pending_d;
+      dropped_q  <= dropped_d;
+      finished_q <= finished_d;
+      enabled_q  <= enabled_i;
     end
   end
 
@@ -491,6 +502,7 @@ module sx_disc_intake
   `SX_ASSERT(HeadSelectOneHot, done_valid_o |-> head_select_q == NumChannels'(1) << done_o.chan)
   `SX_ASSERT(HeadNextTurn, done_valid_o |-> head_next_turn_q == TurnW'(done_o.turn + 1'b1))
   `SX_ASSERT(PushNotTaken, push && taken_current |-> chan != done_o.chan)
+  `SX_ASSERT(FinishedIsClosed, (finished_q & open_q) == '0)
   `SX_ASSERT(EpochNibbles,
              state_q == StMod |-> epoch_rest_q == work_q.epoch << (ModBitsPerCycle * mod_count_q))
 

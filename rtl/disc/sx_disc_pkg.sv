@@ -24,6 +24,7 @@ package sx_disc_pkg;
     logic [EpochW-1:0]           start_epoch;
     logic [TapsW-1:0]            taps_n;
     logic                        invalid;
+    logic                        follows;
     logic                        saturated;
     logic                        client;
     trk_cfg_t                    trk;

@@ -102,7 +102,7 @@ module sx_disc_update
   assign interval = interval_len(entry_q.trk.coh_k);
   assign first = !prev_seen_q || prev_q.gen != entry_q.gen;
   assign epoch_step = entry_q.start_epoch[EpochLoW-1:0] - prev_q.epoch_lo;
-  assign freq_usable = !first && prev_q.valid && !entry_q.invalid &&
+  assign freq_usable = !first && prev_q.valid && !entry_q.invalid && entry_q.follows &&
       epoch_step == EpochLoW'(interval);
 
   assign prev_next = prev_ok_q[chan_q] ? prev_t'(prev_rd_data) : '0;

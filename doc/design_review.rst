@@ -472,7 +472,7 @@ the tick latch or in the lost posts, in the cases we worked through (a tick at
 a period start, at an epoch boundary and just after a slew or a span, and lost
 posts with a real gap, a tick, a disable, a phase move and a core reset), so
 every finding below is in the slew rule. Two findings changed the design or
-its documents, and 39 and 41 are left as they are.
+its documents, a later fix answers 41, and 39 is left as it is.
 
 .. list-table::
    :header-rows: 1
@@ -534,12 +534,13 @@ its documents, and 39 and 41 are left as they are.
        record carries the value, and a slew written just before the host sets
        LOOP[0] hands it to the FLL.
      - minor
-     - No change in this release, and listed as a known issue. Any slew moves
-       the code by other than the count's time, and before the slew rule a
-       slew of a whole epoch gave the same result with an unchanged count. The
-       fix would mark a channel whose dump or open interval the intake drops,
-       and clear ``freq_valid`` on its next interval.
-     - None.
+     - The intake keeps a flop per channel that says whether the channel's
+       last handled dump finished an interval, and a new interval takes it
+       into its entry. ``freq_valid`` needs it besides the count test
+       (:doc:`disc`), so the interval of 102 and 103 has ``freq_valid``
+       clear, and so does the interval after a slew back past an open
+       interval's first dump or across several epochs.
+     - TESTS_41
    * - 42
      - A channel is enabled at chip 100 of epoch 0 (``L = D = 1,023``), with
        ``K = 20`` and offset 15 from the symbol timing. A slew of -1,500 chips

@@ -119,8 +119,10 @@ the new generation and its first intervals are never lost for the old one.
 
 Two other drops are not lost intervals. A dump of a disabled channel, or one
 that starts no interval, is dropped by the rules above. A dump that finds
-both intake slots taken is dropped too, and the channel's open interval
-becomes invalid if a later dump continues it. That is the dump-slot overrun,
+both intake slots taken is dropped too, and the channel's next dump that
+gets a slot carries the drop. The open interval becomes invalid if that dump
+continues it, and an interval that it starts does not directly follow its
+predecessor. That is the dump-slot overrun,
 which the engine's pace rules out: at most one dump arrives per 34-cycle
 visit and the intake takes 14 cycles per dump. It is reported only through
 the invalid flag of the interval. If the dropped dump would have opened or
@@ -380,15 +382,17 @@ interval, four-quadrant for pilots and two-quadrant for data channels. It is
 the phase advance from the previous interval's prompt to this one.
 ``freq_valid`` is set when this interval is valid and directly follows a
 valid interval of the same generation that started exactly ``K`` epochs
-before it (on the low 16 bits of the epoch count). Otherwise ``freq_err`` is
-0. An interval directly follows the previous one when the channel's dump
-that the intake handled just before its first dump finished an interval, and
-no dump of the channel was dropped for full slots in between.
+before it (on the low 16 bits of the epoch count, ``K`` of this interval's
+last dump). Otherwise ``freq_err`` is 0. An interval directly follows the
+previous one when the channel's dump that the intake handled just before its
+first dump finished an interval that was queued rather than lost, and no
+dump of the channel was dropped for full slots in between.
 
 Direct succession matters after a slew back, because the replica then runs
 through epochs again and the counts repeat. A rerun dump that opens no
-interval is dropped, and so is an open interval that a rerun dump does not
-continue, so the next interval does not directly follow. For example, with ``K = 2``,
+interval is dropped, so is an open interval that a rerun dump does not
+continue, and an interval of rerun dumps can be lost while the one before it
+waits. The next interval then does not directly follow. For example, with ``K = 2``,
 offset 0 and the interval of epochs 6 and 7 finished, a slew of one epoch
 back during epoch 8 takes the count back to 7. The rerun epoch 7 is dropped,
 and the interval of epochs 8 and 9 starts ``K`` epochs after the previous

@@ -64,6 +64,8 @@ module sx_disc_intake
   logic write_slot_q;
   logic read_slot_q;
   dump_t slot_q[2];
+  logic slot_lost_q[2];
+  logic [NumChannels-1:0] lost_q;
   // The span flag, the skipped count and the raw-record flag are the port's
   // verilator lint_off UNUSEDSIGNAL
   dump_t work_q;
@@ -92,7 +94,8 @@ module sx_disc_intake
 
   always_ff @(posedge clk_i) begin
     if (dump_taken) begin
-      slot_q[write_slot_q] <= dump_i;
+      slot_q[write_slot_q]      <= dump_i;
+      slot_lost_q[write_slot_q] <= lost_q[dump_i.chan];
     end
   end
 
@@ -107,9 +110,12 @@ module sx_disc_intake
   // Head slot copy
   // We copy the head slot while idle, so the slot select drives one register
   // instead of every adder below.
+  logic work_lost_q;
+
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle) begin
-      work_q <= slot_q[read_slot_q];
+      work_q      <= slot_q[read_slot_q];
+      work_lost_q <= slot_lost_q[read_slot_q];
     end
   end
 
@@ -185,7 +191,6 @@ module sx_disc_intake
   logic [NumChannels-1:0] open_q;
   logic [NumChannels-1:0][TurnW-1:0] turn_q;
   logic [NumChannels-1:0] pending_q;
-  logic [NumChannels-1:0] lost_q;
   logic [NumChannels-1:0] dropped_q;
   logic [NumChannels-1:0] finished_q;
   logic [NumChannels-1:0] enabled_q;
@@ -291,10 +296,10 @@ module sx_disc_intake
       ram_wr_data.start_epoch = work_q.epoch;
       ram_wr_data.taps_n      = work_q.taps_n;
       ram_wr_data.invalid     = work_q.invalid;
-      ram_wr_data.follows     = finished_q[chan] && !lost_q[chan];
+      ram_wr_data.follows     = finished_q[chan] && !work_lost_q;
       ram_wr_data.saturated   = work_q.saturated;
     end else begin
-      ram_wr_data.invalid = stored_q.invalid || work_q.invalid || lost_q[chan] ||
+      ram_wr_data.invalid = stored_q.invalid || work_q.invalid || work_lost_q ||
           work_q.taps_n != stored_q.taps_n;
       ram_wr_data.saturated = stored_q.saturated || work_q.saturated;
     end
@@ -393,9 +398,12 @@ module sx_disc_intake
   assign done_stale_o  = !head_current || !head_pending;
 
   // A disabled channel forgets its open interval and its lost flag
-  // An interval follows its channel's previous one only when the dump before
-  // its first finished that interval. A backward slew reruns epochs whose
-  // dumps the intake drops, and the epoch counts alone would not show it.
+  // A dump lost to full slots marks the channel's next taken dump, whose slot
+  // carries the mark, so an earlier dump of the channel still in a slot does
+  // not clear it. An interval directly follows the channel's previous one
+  // only when the dump before its first finished an interval and queued it.
+  // A backward slew reruns epochs whose dumps or intervals we drop or lose,
+  // and the epoch counts alone would not show it.
   logic [NumChannels-1:0] open_d;
   logic [NumChannels-1:0] lost_d;
   logic [NumChannels-1:0] pending_d;
@@ -410,8 +418,10 @@ module sx_disc_intake
     finished_d = finished_q;
     if (writing) begin
       open_d[chan]     = (continues_q || starts_q) && !finishes_q;
-      lost_d[chan]     = 1'b0;
-      finished_d[chan] = finishes_q;
+      finished_d[chan] = push;
+    end
+    if (dump_taken) begin
+      lost_d[dump_i.chan] = 1'b0;
     end
     if (dump_lost) begin
       lost_d[dump_i.chan] = 1'b1;

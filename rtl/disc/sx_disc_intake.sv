@@ -397,13 +397,11 @@ module sx_disc_intake
   assign done_o        = head_q;
   assign done_stale_o  = !head_current || !head_pending;
 
-  // A disabled channel forgets its open interval and its lost flag
-  // A dump lost to full slots marks the channel's next taken dump, whose slot
-  // carries the mark, so an earlier dump of the channel still in a slot does
-  // not clear it. An interval directly follows the channel's previous one
-  // only when the dump before its first finished an interval and queued it.
-  // A backward slew reruns epochs whose dumps or intervals we drop or lose,
-  // and the epoch counts alone would not show it.
+  // Per-channel flags, cleared while disabled
+  // A dump lost to full slots marks the channel's next dump that gets a slot,
+  // so an earlier dump of the channel still in a slot cannot clear the mark.
+  // A backward slew repeats epoch counts, so an interval directly follows
+  // another only when the dump before its first finished one and queued it.
   logic [NumChannels-1:0] open_d;
   logic [NumChannels-1:0] lost_d;
   logic [NumChannels-1:0] pending_d;

@@ -338,11 +338,6 @@ otherwise quiet machine.
   the code loop has settled.
 - The hand-over writes secondary index 0 and carrier phase 0, because the
   search estimates neither.
-- After a slew the discriminator can set `freq_valid` on an interval whose
-  prompt lies further from the previous one than the epoch counts say (a slew
-  of -1,023 chips between two intervals of `K = 2` gives 3 ms instead of 2),
-  so `freq_err` is then too large for that interval (`doc/design_review.rst`,
-  row 41). No test covers it.
 - A backward slew leaves the skipped count as it was, so after a forward move
   and a slew back the next dump can count an epoch as skipped that the
   replica then ran through again (`doc/design_review.rst`, row 39). The dump

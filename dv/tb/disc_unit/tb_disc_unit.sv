@@ -918,6 +918,8 @@ module tb_disc_unit;
     logic [EpochW-1:0] prev_start;
     bit open;
     bit have_prev;
+    bit last_finished;
+    bit follows;
     string roles;
     string label;
     string want_starts;
@@ -930,6 +932,8 @@ module tb_disc_unit;
     first_losses = losses.size();
     open = 1'b0;
     have_prev = 1'b0;
+    last_finished = 1'b0;
+    follows = 1'b0;
     prev_start = '0;
     building = '{default: '0};
     roles = "";
@@ -961,18 +965,22 @@ module tb_disc_unit;
           building.sum_i = longint'(d.corr[4].i);
           building.sum_q = longint'(d.corr[4].q);
           building.data_i = longint'(d.corr[DataArm].i);
+          follows = last_finished;
           role = "S";
         end
       end
+      last_finished = 1'b0;
       if (open && EpochW'(epoch - building.start) == EpochW'(coh_k - 1)) begin
         building.last = epoch;
         building.carr_freq = d.carr_freq;
         building.first = !have_prev;
-        building.freq_valid = have_prev && 16'(building.start - prev_start) == 16'(coh_k);
+        building.freq_valid = have_prev && follows &&
+            16'(building.start - prev_start) == 16'(coh_k);
         expected.push_back(building);
         have_prev = 1'b1;
         prev_start = building.start;
         open = 1'b0;
+        last_finished = 1'b1;
         role = "F";
       end
       roles = {roles, role};
@@ -1084,6 +1092,179 @@ module tb_disc_unit;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Direct succession for freq_valid after slews back, dropped intervals and
+  // dumps lost to full slots. Dump i of a run carries prompt I 2^i, so a
+  // result's prompt I is the mask of the dumps it summed.
+
+  localparam int SuccessionGen = 5;
+  localparam int FillerFirst = 10;
+
+  typedef struct {
+    longint start;
+    longint dumps;
+    bit     first;
+    bit     invalid;
+    bit     freq_valid;
+  } succession_t;
+
+  int filler_epoch = 0;
+
+  task automatic succession_run(string label, int chan, int coh_k, int offset, longint epochs[$],
+                                int invalid_at, int overrun_at, succession_t want[$]);
+    disc_out_t got[$];
+    string flags;
+    int first_result;
+    int first_losses;
+    first_result = results.size();
+    first_losses = losses.size();
+    foreach (epochs[index]) begin
+      dump_t d;
+      d = make_dump(chan, SuccessionGen, epochs[index], 2, coh_k, offset, 1'b1);
+      d.corr[4].i = acc_t'(1 << index);
+      d.invalid = index == invalid_at;
+      if (index != overrun_at) send(d, 120);
+      else begin
+        // Third dump in three cycles, behind two filler dumps
+        @(negedge clk);
+        for (int slot = 0; slot < 2; slot++) begin
+          dump_valid = 1'b1;
+          dump = make_dump(FillerFirst + slot, SuccessionGen, filler_epoch, 2, 1, 0, 1'b1);
+          @(negedge clk);
+        end
+        filler_epoch++;
+        dump_valid = 1'b1;
+        dump = d;
+        @(negedge clk);
+        dump_valid = 1'b0;
+        repeat (120) @(negedge clk);
+      end
+    end
+    idle(300);
+
+    for (int index = first_result; index < results.size(); index++) begin
+      if (int'(results[index].chan) == chan) got.push_back(results[index]);
+    end
+    flags = "";
+    foreach (got[index]) flags = {flags, got[index].freq_valid ? "1" : "0"};
+    $display("succession %s: %0d results, freq_valid %s", label, got.size(), flags);
+    check(losses.size() == first_losses, $sformatf("succession %s: lost interval", label));
+    check(got.size() == want.size(), $sformatf(
+          "succession %s: %0d results, expected %0d", label, got.size(), want.size()));
+    for (int index = 0; index < want.size() && index < got.size(); index++) begin
+      disc_out_t   r;
+      succession_t w;
+      r = got[index];
+      w = want[index];
+      check(
+          r.epoch == 32'(w.start) && longint'(r.prompt_i) == w.dumps && r.first == w.first &&
+                r.invalid == w.invalid && r.freq_valid == w.freq_valid && !r.lost,
+          $sformatf(
+          "succession %s %0d: epoch %0d dumps %0b first %0d invalid %0d freq_valid %0d lost %0d, expected %0d %0b %0d %0d %0d 0",
+          label,
+          index,
+          $signed(
+              r.epoch
+          ),
+          longint'(r.prompt_i),
+          r.first,
+          r.invalid,
+          r.freq_valid,
+          r.lost,
+          w.start,
+          w.dumps,
+          w.first,
+          w.invalid,
+          w.freq_valid
+          ));
+    end
+  endtask
+
+  task automatic test_succession();
+    // Steady run, K = 3 from offset 1
+    succession_run("steady", 15, 3, 1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12}, -1, -1,
+                   '{
+                       '{1, 'b1110, 1, 0, 0},
+                       '{4, 'b111_0000, 0, 0, 1},
+                       '{7, 'b11_1000_0000, 0, 0, 1},
+                       '{10, 'b1_1100_0000_0000, 0, 0, 1}
+                   });
+
+    // One epoch back after a finished interval, rerun 7 invalid and dropped
+    succession_run("rerun after interval", 16, 2, 0, '{4, 5, 6, 7, 7, 8, 9, 10, 11}, 4, -1,
+                   '{
+                       '{4, 'b11, 1, 0, 0},
+                       '{6, 'b1100, 0, 0, 1},
+                       '{8, 'b110_0000, 0, 0, 0},
+                       '{10, 'b1_1000_0000, 0, 0, 1}
+                   });
+
+    // Open interval at 8 dropped by rerun 7, restarted by the next 8
+    succession_run("rerun drops open", 17, 2, 0, '{4, 5, 6, 7, 8, 7, 8, 9, 10, 11}, 5, -1,
+                   '{
+                       '{4, 'b11, 1, 0, 0},
+                       '{6, 'b1100, 0, 0, 1},
+                       '{8, 'b1100_0000, 0, 0, 0},
+                       '{10, 'b11_0000_0000, 0, 0, 1}
+                   });
+
+    // Three epochs back after an interval, K = 4
+    succession_run("three back", 18, 4, 0,
+                   '{0, 1, 2, 3, 4, 5, 6, 7, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, -1, -1,
+                   '{
+                       '{0, 'b1111, 1, 0, 0},
+                       '{4, 'b1111_0000, 0, 0, 1},
+                       '{8, 'b111_1000_0000_0000, 0, 0, 0},
+                       '{12, 'b111_1000_0000_0000_0000, 0, 0, 1}
+                   });
+
+    // Three epochs back inside an open interval, to before its start
+    succession_run(
+        "back past start", 19, 3, 0, '{0, 1, 2, 3, 4, 1, 2, 3, 4, 5, 6, 7, 8}, -1, -1,
+        '{'{0, 'b111, 1, 0, 0}, '{3, 'b11_1000_0000, 0, 0, 0}, '{6, 'b1_1100_0000_0000, 0, 0, 1}});
+
+    // Back to the previous start, so the rerun interval is finished
+    succession_run("rerun interval", 0, 2, 0, '{4, 5, 6, 7, 4, 5, 6, 7, 8, 9}, -1, -1,
+                   '{
+                       '{4, 'b11, 1, 0, 0},
+                       '{6, 'b1100, 0, 0, 1},
+                       '{4, 'b11_0000, 0, 0, 0},
+                       '{6, 'b1100_0000, 0, 0, 1},
+                       '{8, 'b11_0000_0000, 0, 0, 1}
+                   });
+
+    // K = 1: every handled dump finishes an interval
+    succession_run("K 1", 1, 1, 0, '{4, 5, 6, 6, 7, 5, 6, 7, 8, 9, 10}, 8, -1,
+                   '{
+                       '{4, 'b1, 1, 0, 0},
+                       '{5, 'b10, 0, 0, 1},
+                       '{6, 'b100, 0, 0, 1},
+                       '{6, 'b1000, 0, 0, 0},
+                       '{7, 'b1_0000, 0, 0, 1},
+                       '{5, 'b10_0000, 0, 0, 0},
+                       '{6, 'b100_0000, 0, 0, 1},
+                       '{7, 'b1000_0000, 0, 0, 1},
+                       '{8, 'b1_0000_0000, 0, 1, 0},
+                       '{9, 'b10_0000_0000, 0, 0, 0},
+                       '{10, 'b100_0000_0000, 0, 0, 1}
+                   });
+
+    // K = 1, rerun 5 lost to full slots just before the start at 6. The
+    // counts and the last handled dump both say adjacent.
+    succession_run(
+        "K 1 overrun", 2, 1, 0, '{4, 5, 5, 6, 7}, -1, 2,
+        '{'{4, 'b1, 1, 0, 0}, '{5, 'b10, 0, 0, 1}, '{6, 'b1000, 0, 0, 0}, '{7, 'b1_0000, 0, 0, 1}});
+
+    // K = 2, rerun 7 lost to full slots
+    succession_run("K 2 overrun", 3, 2, 0, '{4, 5, 6, 7, 7, 8, 9, 10, 11}, -1, 4,
+                   '{
+                       '{4, 'b11, 1, 0, 0},
+                       '{6, 'b1100, 0, 0, 1},
+                       '{8, 'b110_0000, 0, 0, 0},
+                       '{10, 'b1_1000_0000, 0, 0, 1}
+                   });
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random intake traffic against the interval rules: epoch jumps, live
   // changes of K, the offset and N, new generations and disables
 
@@ -1104,6 +1285,8 @@ module tb_disc_unit;
     int     prev_gen;
     longint prev_start;
     bit     prev_valid;
+    bit     last_finished;
+    bit     follows;
     longint epoch;
     int     coh_k;
     int     offset;
@@ -1121,6 +1304,7 @@ module tb_disc_unit;
     int     taps_n;
     bit     first;
     bit     freq_valid;
+    bit     not_following;
     longint last_epoch;
   } expect_t;
 
@@ -1170,6 +1354,9 @@ module tb_disc_unit;
       if ($urandom_range(0, 29) == 0) lanes[c].epoch += $urandom_range(1, 40);
       if ($urandom_range(0, 39) == 0) lanes[c].epoch -= longint'($urandom_range(1, 40));
 
+      // Short slews back, so rerun epochs open no interval
+      if ($urandom_range(0, 24) == 0) lanes[c].epoch -= longint'($urandom_range(1, lanes[c].coh_k));
+
       k = lanes[c].coh_k;
       d = make_dump(RandomFirst + c, lanes[c].gen, lanes[c].epoch, lanes[c].taps_cfg, k,
                     lanes[c].offset, 1'b1);
@@ -1196,8 +1383,10 @@ module tb_disc_unit;
           lanes[c].data_i = longint'(d.corr[DataArm].i);
           lanes[c].invalid = d.invalid;
           lanes[c].taps_n = int'(d.taps_n);
+          lanes[c].follows = lanes[c].last_finished;
         end
       end
+      lanes[c].last_finished = 1'b0;
       if (lanes[c].open && epoch_since(lanes[c].epoch, lanes[c].start) == k - 1) begin
         expect_t e;
         e.chan = RandomFirst + c;
@@ -1211,9 +1400,12 @@ module tb_disc_unit;
         e.first = !(lanes[c].prev_ok && lanes[c].prev_gen == lanes[c].gen);
         e.freq_valid = !e.first && lanes[c].prev_valid && !e.invalid &&
             16'(lanes[c].start - lanes[c].prev_start) == 16'(k);
+        e.not_following = e.freq_valid && !lanes[c].follows;
+        e.freq_valid &= lanes[c].follows;
         e.last_epoch = lanes[c].epoch;
         expected.push_back(e);
         lanes[c].open = 1'b0;
+        lanes[c].last_finished = 1'b1;
         lanes[c].prev_ok = 1'b1;
         lanes[c].prev_gen = lanes[c].gen;
         lanes[c].prev_start = lanes[c].start;
@@ -1290,16 +1482,18 @@ module tb_disc_unit;
       int freqs = 0;
       int invalids = 0;
       int negatives = 0;
+      int not_following = 0;
       foreach (expected[index]) begin
         negatives += int'($signed(32'(expected[index].start)) < 0);
         firsts += int'(expected[index].first);
         freqs += int'(expected[index].freq_valid);
         invalids += int'(expected[index].invalid);
+        not_following += int'(expected[index].not_following);
       end
       $display(
-          "random intake: %0d intervals checked, %0d first, %0d with frequency, %0d invalid, %0d from below zero",
-          checked, firsts, freqs, invalids, negatives);
-      check(firsts > 2 && freqs > 10 && invalids > 2 && negatives > 2,
+          "random intake: %0d intervals checked, %0d first, %0d with frequency, %0d invalid, %0d from below zero, %0d K apart but not following",
+          checked, firsts, freqs, invalids, negatives, not_following);
+      check(firsts > 2 && freqs > 10 && invalids > 2 && negatives > 2 && not_following > 0,
             "random intake: too few special intervals");
     end
   endtask
@@ -1541,6 +1735,7 @@ module tb_disc_unit;
         test_reenable_pending();
         test_waiting_limit();
         test_signed_epochs();
+        test_succession();
       end
     join
     $display("divider: %0d requests checked", div_checked);

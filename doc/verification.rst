@@ -139,12 +139,14 @@ bench             scope
                   (owner, timing and the flag on the next result) and a
                   re-enable with an interval waiting, interval starts on
                   signed epoch counts from below zero and across the signed
-                  wrap, direct succession for ``freq_valid`` after slews back
-                  and dumps lost to full slots, random intake traffic against
-                  the interval rules (it must meet intervals whose counts are
-                  ``K`` apart but that do not directly follow), an aligned
-                  burst of 95 channels, a reset in mid-traffic and a code
-                  sweep against the method in real arithmetic
+                  wrap, direct succession for ``freq_valid`` after slews back,
+                  lost intervals and dumps lost to full slots, also with the
+                  channel's previous dump still in the intake, random intake
+                  traffic against the interval rules (it must meet intervals
+                  whose counts are ``K`` apart but that do not directly
+                  follow), an aligned burst of 95 channels, a reset in
+                  mid-traffic and a code sweep against the method in real
+                  arithmetic
 ``fifo``,         common FIFOs and RAM wrappers
 ``afifo``,
 ``ram``

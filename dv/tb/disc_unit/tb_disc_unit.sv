@@ -1092,12 +1092,13 @@ module tb_disc_unit;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Direct succession for freq_valid after slews back, dropped intervals and
-  // dumps lost to full slots. Dump i of a run carries prompt I 2^i, so a
-  // result's prompt I is the mask of the dumps it summed.
+  // Direct succession for freq_valid after slews back, dropped and lost
+  // intervals and dumps lost to full slots. Dump i of a run carries prompt I
+  // 2^i, so a result's prompt I is the mask of the dumps it summed.
 
   localparam int SuccessionGen = 5;
   localparam int FillerFirst = 10;
+  localparam int HolderChan = 26;
 
   typedef struct {
     longint start;
@@ -1105,14 +1106,21 @@ module tb_disc_unit;
     bit     first;
     bit     invalid;
     bit     freq_valid;
+    bit     lost;
   } succession_t;
 
   int filler_epoch = 0;
+  int holder_epoch = 0;
 
   task automatic succession_run(string label, int chan, int coh_k, int offset, longint epochs[$],
-                                int invalid_at, int overrun_at, succession_t want[$]);
+                                int invalid_at, int overrun_at, succession_t want[$],
+                                int crowd_at = -1, int hold_at = -1, int release_at = -1,
+                                int lost_at = -1);
     disc_out_t got[$];
+    bit clients[$];
+    longint cycles[$];
     string flags;
+    string lost_flags;
     int first_result;
     int first_losses;
     first_result = results.size();
@@ -1122,7 +1130,37 @@ module tb_disc_unit;
       d = make_dump(chan, SuccessionGen, epochs[index], 2, coh_k, offset, 1'b1);
       d.corr[4].i = acc_t'(1 << index);
       d.invalid = index == invalid_at;
-      if (index != overrun_at) send(d, 120);
+
+      // Port held behind one interval of the holder channel in the update
+      // stage, so the channel's finished intervals wait in the queue
+      if (index == hold_at) begin
+        repeat (120) @(negedge clk);
+        hold_ready = 1'b1;
+        send(make_dump(HolderChan, SuccessionGen, holder_epoch, 2, 1, 0, 1'b1), 120);
+        holder_epoch++;
+      end
+      if (index == release_at) begin
+        @(negedge clk);
+        hold_ready = 1'b0;
+        repeat (120) @(negedge clk);
+      end
+
+      if (index + 1 == crowd_at) begin
+        // Left up for one cycle, the filler and the crowded dump follow
+        @(negedge clk);
+        dump_valid = 1'b1;
+        dump = d;
+      end else if (index == crowd_at) begin
+        // One filler dump between two dumps of the channel, one cycle apart
+        @(negedge clk);
+        dump = make_dump(FillerFirst, SuccessionGen, filler_epoch, 2, 1, 0, 1'b1);
+        @(negedge clk);
+        dump = d;
+        @(negedge clk);
+        dump_valid = 1'b0;
+        filler_epoch++;
+        repeat (119) @(negedge clk);
+      end else if (index != overrun_at) send(d, 120);
       else begin
         // Third dump in three cycles, behind two filler dumps
         @(negedge clk);
@@ -1138,6 +1176,10 @@ module tb_disc_unit;
         dump_valid = 1'b0;
         repeat (120) @(negedge clk);
       end
+      if (index == lost_at) begin
+        clients.push_back(d.client);
+        cycles.push_back(dump_cycles[$]);
+      end
     end
     idle(300);
 
@@ -1145,9 +1187,14 @@ module tb_disc_unit;
       if (int'(results[index].chan) == chan) got.push_back(results[index]);
     end
     flags = "";
-    foreach (got[index]) flags = {flags, got[index].freq_valid ? "1" : "0"};
-    $display("succession %s: %0d results, freq_valid %s", label, got.size(), flags);
-    check(losses.size() == first_losses, $sformatf("succession %s: lost interval", label));
+    lost_flags = "";
+    foreach (got[index]) begin
+      flags = {flags, got[index].freq_valid ? "1" : "0"};
+      lost_flags = {lost_flags, got[index].lost ? "1" : "0"};
+    end
+    $display("succession %s: %0d results, freq_valid %s, lost %s, %0d lost intervals", label,
+             got.size(), flags, lost_flags, losses.size() - first_losses);
+    expect_losses(first_losses, clients, cycles, $sformatf("succession %s", label));
     check(got.size() == want.size(), $sformatf(
           "succession %s: %0d results, expected %0d", label, got.size(), want.size()));
     for (int index = 0; index < want.size() && index < got.size(); index++) begin
@@ -1157,9 +1204,9 @@ module tb_disc_unit;
       w = want[index];
       check(
           r.epoch == 32'(w.start) && longint'(r.prompt_i) == w.dumps && r.first == w.first &&
-                r.invalid == w.invalid && r.freq_valid == w.freq_valid && !r.lost,
+                r.invalid == w.invalid && r.freq_valid == w.freq_valid && r.lost == w.lost,
           $sformatf(
-          "succession %s %0d: epoch %0d dumps %0b first %0d invalid %0d freq_valid %0d lost %0d, expected %0d %0b %0d %0d %0d 0",
+          "succession %s %0d: epoch %0d dumps %0b first %0d invalid %0d freq_valid %0d lost %0d, expected %0d %0b %0d %0d %0d %0d",
           label,
           index,
           $signed(
@@ -1174,7 +1221,8 @@ module tb_disc_unit;
           w.dumps,
           w.first,
           w.invalid,
-          w.freq_valid
+          w.freq_valid,
+          w.lost
           ));
     end
   endtask
@@ -1183,85 +1231,147 @@ module tb_disc_unit;
     // Steady run, K = 3 from offset 1
     succession_run("steady", 15, 3, 1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12}, -1, -1,
                    '{
-                       '{1, 'b1110, 1, 0, 0},
-                       '{4, 'b111_0000, 0, 0, 1},
-                       '{7, 'b11_1000_0000, 0, 0, 1},
-                       '{10, 'b1_1100_0000_0000, 0, 0, 1}
+                       '{1, 'b1110, 1, 0, 0, 0},
+                       '{4, 'b111_0000, 0, 0, 1, 0},
+                       '{7, 'b11_1000_0000, 0, 0, 1, 0},
+                       '{10, 'b1_1100_0000_0000, 0, 0, 1, 0}
                    });
 
     // One epoch back after a finished interval, rerun 7 invalid and dropped
     succession_run("rerun after interval", 16, 2, 0, '{4, 5, 6, 7, 7, 8, 9, 10, 11}, 4, -1,
                    '{
-                       '{4, 'b11, 1, 0, 0},
-                       '{6, 'b1100, 0, 0, 1},
-                       '{8, 'b110_0000, 0, 0, 0},
-                       '{10, 'b1_1000_0000, 0, 0, 1}
+                       '{4, 'b11, 1, 0, 0, 0},
+                       '{6, 'b1100, 0, 0, 1, 0},
+                       '{8, 'b110_0000, 0, 0, 0, 0},
+                       '{10, 'b1_1000_0000, 0, 0, 1, 0}
                    });
 
     // Open interval at 8 dropped by rerun 7, restarted by the next 8
     succession_run("rerun drops open", 17, 2, 0, '{4, 5, 6, 7, 8, 7, 8, 9, 10, 11}, 5, -1,
                    '{
-                       '{4, 'b11, 1, 0, 0},
-                       '{6, 'b1100, 0, 0, 1},
-                       '{8, 'b1100_0000, 0, 0, 0},
-                       '{10, 'b11_0000_0000, 0, 0, 1}
+                       '{4, 'b11, 1, 0, 0, 0},
+                       '{6, 'b1100, 0, 0, 1, 0},
+                       '{8, 'b1100_0000, 0, 0, 0, 0},
+                       '{10, 'b11_0000_0000, 0, 0, 1, 0}
                    });
 
     // Three epochs back after an interval, K = 4
     succession_run("three back", 18, 4, 0,
                    '{0, 1, 2, 3, 4, 5, 6, 7, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, -1, -1,
                    '{
-                       '{0, 'b1111, 1, 0, 0},
-                       '{4, 'b1111_0000, 0, 0, 1},
-                       '{8, 'b111_1000_0000_0000, 0, 0, 0},
-                       '{12, 'b111_1000_0000_0000_0000, 0, 0, 1}
+                       '{0, 'b1111, 1, 0, 0, 0},
+                       '{4, 'b1111_0000, 0, 0, 1, 0},
+                       '{8, 'b111_1000_0000_0000, 0, 0, 0, 0},
+                       '{12, 'b111_1000_0000_0000_0000, 0, 0, 1, 0}
                    });
 
     // Three epochs back inside an open interval, to before its start
-    succession_run(
-        "back past start", 19, 3, 0, '{0, 1, 2, 3, 4, 1, 2, 3, 4, 5, 6, 7, 8}, -1, -1,
-        '{'{0, 'b111, 1, 0, 0}, '{3, 'b11_1000_0000, 0, 0, 0}, '{6, 'b1_1100_0000_0000, 0, 0, 1}});
+    succession_run("back past start", 19, 3, 0, '{0, 1, 2, 3, 4, 1, 2, 3, 4, 5, 6, 7, 8}, -1, -1,
+                   '{
+                       '{0, 'b111, 1, 0, 0, 0},
+                       '{3, 'b11_1000_0000, 0, 0, 0, 0},
+                       '{6, 'b1_1100_0000_0000, 0, 0, 1, 0}
+                   });
 
     // Back to the previous start, so the rerun interval is finished
     succession_run("rerun interval", 0, 2, 0, '{4, 5, 6, 7, 4, 5, 6, 7, 8, 9}, -1, -1,
                    '{
-                       '{4, 'b11, 1, 0, 0},
-                       '{6, 'b1100, 0, 0, 1},
-                       '{4, 'b11_0000, 0, 0, 0},
-                       '{6, 'b1100_0000, 0, 0, 1},
-                       '{8, 'b11_0000_0000, 0, 0, 1}
+                       '{4, 'b11, 1, 0, 0, 0},
+                       '{6, 'b1100, 0, 0, 1, 0},
+                       '{4, 'b11_0000, 0, 0, 0, 0},
+                       '{6, 'b1100_0000, 0, 0, 1, 0},
+                       '{8, 'b11_0000_0000, 0, 0, 1, 0}
                    });
 
     // K = 1: every handled dump finishes an interval
     succession_run("K 1", 1, 1, 0, '{4, 5, 6, 6, 7, 5, 6, 7, 8, 9, 10}, 8, -1,
                    '{
-                       '{4, 'b1, 1, 0, 0},
-                       '{5, 'b10, 0, 0, 1},
-                       '{6, 'b100, 0, 0, 1},
-                       '{6, 'b1000, 0, 0, 0},
-                       '{7, 'b1_0000, 0, 0, 1},
-                       '{5, 'b10_0000, 0, 0, 0},
-                       '{6, 'b100_0000, 0, 0, 1},
-                       '{7, 'b1000_0000, 0, 0, 1},
-                       '{8, 'b1_0000_0000, 0, 1, 0},
-                       '{9, 'b10_0000_0000, 0, 0, 0},
-                       '{10, 'b100_0000_0000, 0, 0, 1}
+                       '{4, 'b1, 1, 0, 0, 0},
+                       '{5, 'b10, 0, 0, 1, 0},
+                       '{6, 'b100, 0, 0, 1, 0},
+                       '{6, 'b1000, 0, 0, 0, 0},
+                       '{7, 'b1_0000, 0, 0, 1, 0},
+                       '{5, 'b10_0000, 0, 0, 0, 0},
+                       '{6, 'b100_0000, 0, 0, 1, 0},
+                       '{7, 'b1000_0000, 0, 0, 1, 0},
+                       '{8, 'b1_0000_0000, 0, 1, 0, 0},
+                       '{9, 'b10_0000_0000, 0, 0, 0, 0},
+                       '{10, 'b100_0000_0000, 0, 0, 1, 0}
                    });
 
     // K = 1, rerun 5 lost to full slots just before the start at 6. The
     // counts and the last handled dump both say adjacent.
-    succession_run(
-        "K 1 overrun", 2, 1, 0, '{4, 5, 5, 6, 7}, -1, 2,
-        '{'{4, 'b1, 1, 0, 0}, '{5, 'b10, 0, 0, 1}, '{6, 'b1000, 0, 0, 0}, '{7, 'b1_0000, 0, 0, 1}});
+    succession_run("K 1 overrun", 2, 1, 0, '{4, 5, 5, 6, 7}, -1, 2,
+                   '{
+                       '{4, 'b1, 1, 0, 0, 0},
+                       '{5, 'b10, 0, 0, 1, 0},
+                       '{6, 'b1000, 0, 0, 0, 0},
+                       '{7, 'b1_0000, 0, 0, 1, 0}
+                   });
 
     // K = 2, rerun 7 lost to full slots
     succession_run("K 2 overrun", 3, 2, 0, '{4, 5, 6, 7, 7, 8, 9, 10, 11}, -1, 4,
                    '{
-                       '{4, 'b11, 1, 0, 0},
-                       '{6, 'b1100, 0, 0, 1},
-                       '{8, 'b110_0000, 0, 0, 0},
-                       '{10, 'b1_1000_0000, 0, 0, 1}
+                       '{4, 'b11, 1, 0, 0, 0},
+                       '{6, 'b1100, 0, 0, 1, 0},
+                       '{8, 'b110_0000, 0, 0, 0, 0},
+                       '{10, 'b1_1000_0000, 0, 0, 1, 0}
                    });
+
+    // K = 2 with the port held, so 6..7 waits in the queue. The rerun interval
+    // 6..7 is lost, and 8..9 starts K after the waiting one by count but
+    // follows a lost interval. It is the next one queued, so it has the flag.
+    succession_run("lost rerun", 25, 2, 0, '{4, 5, 6, 7, 6, 7, 8, 9, 10, 11}, -1, -1,
+                   '{
+                       '{4, 'b11, 1, 0, 0, 0},
+                       '{6, 'b1100, 0, 0, 1, 0},
+                       '{8, 'b1100_0000, 0, 0, 0, 1},
+                       '{10, 'b11_0000_0000, 0, 0, 1, 0}
+                   },
+                   .hold_at(2), .release_at(7), .lost_at(5));
+
+    // K = 1, rerun 5 lost while the first 5 waits
+    succession_run("K 1 lost rerun", 4, 1, 0, '{4, 5, 5, 6, 7}, -1, -1,
+                   '{
+                       '{4, 'b1, 1, 0, 0, 0},
+                       '{5, 'b10, 0, 0, 1, 0},
+                       '{6, 'b1000, 0, 0, 0, 1},
+                       '{7, 'b1_0000, 0, 0, 1, 0}
+                   },
+                   .hold_at(1), .release_at(3), .lost_at(2));
+
+    // K = 4, dump 5 crowded out while dump 4 is still in the intake. Dump 6
+    // carries the drop into the open interval.
+    succession_run("crowded continue", 27, 4, 0,
+                   '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, -1, -1,
+                   '{
+                       '{0, 'b1111, 1, 0, 0, 0},
+                       '{4, 'b1101_0000, 0, 1, 0, 0},
+                       '{8, 'b1111_0000_0000, 0, 0, 0, 0},
+                       '{12, 'b1111_0000_0000_0000, 0, 0, 1, 0}
+                   },
+                   .crowd_at(5));
+
+    // K = 1, rerun 5 crowded out while the first 5 is still in the intake.
+    // Handled, it would have given a fifth result and let 6 follow it.
+    succession_run("K 1 crowded rerun", 28, 1, 0, '{4, 5, 5, 6, 7}, -1, -1,
+                   '{
+                       '{4, 'b1, 1, 0, 0, 0},
+                       '{5, 'b10, 0, 0, 1, 0},
+                       '{6, 'b1000, 0, 0, 0, 0},
+                       '{7, 'b1_0000, 0, 0, 1, 0}
+                   },
+                   .crowd_at(2));
+
+    // K = 2, rerun 7 crowded out while the first 7 is still in the intake
+    succession_run("K 2 crowded rerun", 29, 2, 0, '{4, 5, 6, 7, 7, 8, 9, 10, 11}, -1, -1,
+                   '{
+                       '{4, 'b11, 1, 0, 0, 0},
+                       '{6, 'b1100, 0, 0, 1, 0},
+                       '{8, 'b110_0000, 0, 0, 0, 0},
+                       '{10, 'b1_1000_0000, 0, 0, 1, 0}
+                   },
+                   .crowd_at(4));
   endtask
 
   // ---------------------------------------------------------------------------

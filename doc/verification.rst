@@ -782,12 +782,13 @@ unit     rows  killed  equivalent  waived  tests
 =======  ====  ======  ==========  ======  ================================
 search   9     8       0           1       search_unit, search_core_unit,
                                            search_fft_unit
-disc     9     8       1           0       disc_unit, disc_sweep
+disc     10    9       1           0       disc_unit, disc_sweep
 loop     9     9       0           0       loop_unit
 =======  ====  ======  ==========  ======  ================================
 
-The last runs took 374 s (search), 663 s (disc) and 258 s (loop) of wall
-time on a shared machine with a load average of 12 to 60. Under a load
+The last runs took 374 s (search) and 258 s (loop) of wall time on a
+shared machine with a load average of 12 to 60, and 261 s (disc) beside one
+synthesis and two simulations. Under a load
 average above 60 the first search and loop runs took about 2,130 s each.
 Most of a row's time goes into its testbench build. The search rows run
 ``search_unit`` four times and ``search_core_unit`` twice, and the disc row
@@ -820,7 +821,8 @@ generated text had changed were then compiled again. M67 and M84 to M88 were
 run later, one row at a time, through the runner's own ``run_one`` of
 ``mutants.py`` from scratch copies, with most objects from the compiler cache.
 M84 and M85 were killed by ``corr_prep_unit``, and M67 and M86 to M88 by
-``port_unit``.
+``port_unit``. M89 was drawn with ``--only`` on the intake line that gives a
+new interval its succession flag, and ``disc_unit`` kills it.
 
 ======  ====  ======  =================  =======  ======================
 unit    rows  killed  proved equivalent  waived   not run yet

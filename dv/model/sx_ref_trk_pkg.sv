@@ -453,6 +453,7 @@ package sx_ref_trk_pkg;
     longint sum_i     [NumCorr];
     longint sum_q     [NumCorr];
     dump_t  last;
+    bit     follows;
     bit     prev_ok;
     longint prev_i;
     longint prev_q;
@@ -466,6 +467,9 @@ package sx_ref_trk_pkg;
     int             count;
     sx_ref_interval building;
 
+    // Whether the last dump handled finished an interval
+    bit             finished;
+
     // Previous processed interval of this generation since the enable
     bit             have_prev;
     gen_t           prev_gen;
@@ -477,6 +481,7 @@ package sx_ref_trk_pkg;
     // A falling enable forgets the open interval and the previous prompt
     function void disabled();
       open = 1'b0;
+      finished = 1'b0;
       have_prev = 1'b0;
     endfunction
 
@@ -492,7 +497,10 @@ package sx_ref_trk_pkg;
 
         // The start rule reads the count as signed, with floor modulo
         if (residue < 0) residue += longint'(k);
-        if (residue != longint'(d.trk.coh_offset)) return null;
+        if (residue != longint'(d.trk.coh_offset)) begin
+          finished = 1'b0;
+          return null;
+        end
         open = 1'b1;
         gen = d.gen;
         start = e;
@@ -501,6 +509,7 @@ package sx_ref_trk_pkg;
         building.gen = d.gen;
         building.epoch = e;
         building.taps_n = int'(d.taps_n);
+        building.follows = finished;
         foreach (building.sum_i[j]) begin
           building.sum_i[j] = 0;
           building.sum_q[j] = 0;
@@ -513,14 +522,15 @@ package sx_ref_trk_pkg;
       end
       building.invalid |= d.invalid || int'(d.taps_n) != building.taps_n;
       building.saturated |= d.saturated;
-      building.last   = d;
+      building.last = d;
       building.client = d.client;
-      if (since != longint'(k - 1)) return null;
+      finished = since == longint'(k - 1);
+      if (!finished) return null;
       open = 1'b0;
       done = building;
       done.first = !(have_prev && prev_gen == done.gen);
       done.prev_ok = have_prev && prev_gen == done.gen && prev_valid && !done.invalid &&
-          ((done.epoch - prev_epoch) & 64'hFFFF) == longint'(k);
+          done.follows && ((done.epoch - prev_epoch) & 64'hFFFF) == longint'(k);
       done.prev_i = prev_i;
       done.prev_q = prev_q;
       have_prev = 1'b1;

@@ -1104,6 +1104,8 @@ module tb_disc_unit;
     int     prev_gen;
     longint prev_start;
     bit     prev_valid;
+    bit     follows;
+    bit     finished;
     longint epoch;
     int     coh_k;
     int     offset;
@@ -1163,6 +1165,7 @@ module tb_disc_unit;
         enabled[RandomFirst+c] = 1'b0;
         lanes[c].open = 1'b0;
         lanes[c].prev_ok = 1'b0;
+        lanes[c].finished = 1'b0;
         repeat ($urandom_range(1, 5)) @(negedge clk);
         enabled[RandomFirst+c] = 1'b1;
         lanes[c].gen = (lanes[c].gen + 1) % 16;
@@ -1196,9 +1199,11 @@ module tb_disc_unit;
           lanes[c].data_i = longint'(d.corr[DataArm].i);
           lanes[c].invalid = d.invalid;
           lanes[c].taps_n = int'(d.taps_n);
+          lanes[c].follows = lanes[c].finished;
         end
       end
-      if (lanes[c].open && epoch_since(lanes[c].epoch, lanes[c].start) == k - 1) begin
+      lanes[c].finished = lanes[c].open && epoch_since(lanes[c].epoch, lanes[c].start) == k - 1;
+      if (lanes[c].finished) begin
         expect_t e;
         e.chan = RandomFirst + c;
         e.gen = lanes[c].gen;
@@ -1209,7 +1214,7 @@ module tb_disc_unit;
         e.invalid = lanes[c].invalid;
         e.taps_n = lanes[c].taps_n;
         e.first = !(lanes[c].prev_ok && lanes[c].prev_gen == lanes[c].gen);
-        e.freq_valid = !e.first && lanes[c].prev_valid && !e.invalid &&
+        e.freq_valid = !e.first && lanes[c].prev_valid && !e.invalid && lanes[c].follows &&
             16'(lanes[c].start - lanes[c].prev_start) == 16'(k);
         e.last_epoch = lanes[c].epoch;
         expected.push_back(e);

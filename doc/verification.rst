@@ -269,6 +269,19 @@ sys_slew_period            slews of full-rate pilots across a period end, back
                            tick latch follow the slew rules, and the prompt keeps
                            its sign after the slews that line up with the
                            satellite's secondary code
+sys_slew_back_freq         a full-rate pilot on a clean satellite whose carrier turns
+                           0.04 cycle per interval against the replica (K = 2),
+                           slewed back one epoch between intervals: the rerun epoch
+                           7 opens nothing, the interval of epochs 8 and 9 has
+                           ``freq_valid`` clear, and every interval with it set
+                           (4, 6, 10, 12, 14) shows 0.04 cycle within 0.001, with
+                           the tracking records equal to the model
+sys_slew_back_freq_epochs  the same satellite with slews back across an open
+                           interval (two epochs during epoch 9), two 32-chip epochs
+                           between intervals of K = 4, and three epochs between
+                           intervals of K = 2: only the interval after each slew
+                           that does not directly follow its channel's previous
+                           one has ``freq_valid`` clear
 sys_rec_pace               94 units of pilots dumping every 33 chips in the same
                            rounds, N = 4 two-record dumps beside one-record dumps,
                            500-cycle write responses, and moves of both clients

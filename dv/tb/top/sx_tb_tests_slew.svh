@@ -659,6 +659,389 @@ class sx_tb_test_tick_wrap extends sx_tb_test;
   endfunction
 endclass
 
+// One channel that slews back once, and what the rules give for it: the
+// epoch counts of its dumps in runs (the first dump of each run is invalid)
+// and the first epoch and freq_valid of its intervals in order
+class sx_tb_back_slew;
+  sx_tb_chan ch;
+  string label;
+  int dump_len;
+  int coh_k;
+  bit [31:0] value;
+  longint epoch;
+  real lo;
+  real hi;
+  longint block = -1;
+  longint run_first[$];
+  longint run_last[$];
+  longint interval_epoch[$];
+  bit freq_valid[$];
+  longint end_block = -1;
+  bit checked;
+
+  function new(string label, int dump_len, int coh_k, bit [31:0] value, longint epoch, real lo,
+               real hi);
+    this.label = label;
+    this.dump_len = dump_len;
+    this.coh_k = coh_k;
+    this.value = value;
+    this.epoch = epoch;
+    this.lo = lo;
+    this.hi = hi;
+  endfunction
+
+  function void run(longint first, longint last);
+    run_first.push_back(first);
+    run_last.push_back(last);
+  endfunction
+
+  function void intervals(longint first[$], bit valid[$]);
+    interval_epoch = first;
+    freq_valid = valid;
+  endfunction
+endclass
+
+// Backward slews on full-rate BPSK pilots of client 0 that follow one clean
+// satellite at 1/32.5 chip per raw sample, with a 64-chip primary and no
+// secondary code. The replica carrier is 0.04 cycle per 4,160 samples behind
+// the satellite's, so the prompt turns by 0.04 cycle per interval of 128
+// chips. Each slew is a whole number of periods, which leaves the
+// correlation as it was, and it reruns epochs. Every interval with
+// freq_valid set must show one interval's turn, and an interval that does
+// not directly follow its channel's previous one must have it clear, even
+// when it starts K epochs after that one by count. The records are also
+// compared bit for bit with the model's intake and discriminator.
+class sx_tb_test_slew_back extends sx_tb_mode_test;
+  localparam longint Two32 = 64'h1_0000_0000;
+  localparam longint SlewRate = 132152840;
+  localparam real ReplicaFreq = 0.0731;
+  localparam real IntervalTurn = 0.04;
+  localparam real IntervalSamples = 4160.0;
+  localparam real StartCarrier = 0.3;
+  // The 4-bit signal and the 32-entry carrier table bend each prompt's
+  // phase by up to about 1e-4 cycle, and the CORDIC adds 3 LSB. An interval
+  // measured across a rerun epoch would show 0.02 cycle or more on top.
+  localparam real TurnTolerance = 0.001;
+
+  sx_sat sat;
+  sx_tb_back_slew cases[$];
+  longint carr_word;
+  real turn;
+  real worst_turn;
+  int slews_taken;
+  int turns_checked;
+
+  function new(sx_tb_vifs vifs, longint seed, string name);
+    super.new(vifs, seed, name);
+  endfunction
+
+  // Main case: one epoch back during epoch 8, between the intervals of 6
+  // and 8, so the rerun epoch 7 opens nothing
+  function void main_cases();
+    sx_tb_back_slew c = new("one epoch back", 64, 2, 32'hFFC0_0000, 8, 8.0, 40.0);
+    c.run(0, 7);
+    c.run(7, 15);
+    c.intervals('{0, 2, 4, 6, 8, 10, 12, 14}, '{0, 0, 1, 1, 0, 1, 1, 1});
+    cases.push_back(c);
+  endfunction
+
+  // Two epochs back during epoch 9 drop the open interval of 8; two epochs
+  // of 32 chips back between intervals of K = 4 rerun 14 and 15, which
+  // open nothing; three epochs back with K = 2 rerun a whole interval,
+  // which starts no K epochs after the last one and is followed directly
+  function void epoch_cases();
+    sx_tb_back_slew c;
+    c = new("back across an open interval", 64, 2, 32'hFF80_0000, 9, 8.0, 40.0);
+    c.run(0, 8);
+    c.run(7, 15);
+    c.intervals('{0, 2, 4, 6, 8, 10, 12, 14}, '{0, 0, 1, 1, 0, 1, 1, 1});
+    cases.push_back(c);
+    c = new("two epochs back with K = 4", 32, 4, 32'hFFC0_0000, 16, 1.0, 28.0);
+    c.run(0, 15);
+    c.run(14, 27);
+    c.intervals('{0, 4, 8, 12, 16, 20, 24}, '{0, 0, 1, 1, 0, 1, 1});
+    cases.push_back(c);
+    c = new("three epochs back", 64, 2, 32'hFF40_0000, 8, 8.0, 40.0);
+    c.run(0, 7);
+    c.run(5, 13);
+    c.intervals('{0, 2, 4, 6, 6, 8, 10, 12}, '{0, 0, 1, 1, 0, 1, 1, 1});
+    cases.push_back(c);
+  endfunction
+
+  function sx_tb_chan_spec back_spec(sx_tb_back_slew c, longint chips);
+    sx_tb_chan_spec s = spec(1'b0, 1'b0, 64, c.dump_len, 3, 0.0, 0.0);
+    s.pilot = 1'b1;
+    s.direct = 1'b1;
+    s.add_satellite = 1'b0;
+    s.code_rate = SlewRate;
+    s.init_chip = chips >>> 32;
+    s.init_frac = chips & 64'hFFFF_FFFF;
+    s.coh_k = c.coh_k;
+    s.carr_freq = carr_word;
+    s.carr_rate = 0;
+    return s;
+  endfunction
+
+  virtual task run();
+    sx_sat code_sat = new();
+    longint start_block;
+    longint cycle;
+    longint end_block = 0;
+    // Satellite at chip 20.25 at the first sample of the start block
+    longint sat_pos = 20 * Two32 + Two32 / 4;
+    real sat_freq = ReplicaFreq + IntervalTurn / IntervalSamples;
+
+    if (name == "sys_slew_back_freq") main_cases();
+    else epoch_cases();
+    build(SigClean);
+    sx_tb_log::max_printed = 400;
+    carr_word = longint'($floor(ReplicaFreq * 281474976710656.0 + 0.5));
+
+    // The replica's phase step is the word's bits 47 to 16
+    turn = IntervalTurn + (ReplicaFreq - real'(carr_word >>> 16) / 4294967296.0) * IntervalSamples;
+
+    // The code Doppler of the carrier is taken out of the chip rate, so the
+    // code runs at exactly 1/32.5 chip per sample
+    sat = new();
+    sat.random_codes(env.rng, 64, 0);
+    sat.amplitude = 3.0;
+    sat.doppler   = sat_freq * SampleRate;
+    sat.chip_rate = SampleRate / 32.5 / (1.0 + sat.doppler / CarrierL1);
+    env.sig.add_sat(sat);
+    code_sat.code = sat.code;
+    code_sat.data_code = new[64];
+    foreach (code_sat.data_code[j]) code_sat.data_code[j] = env.rng.flip();
+    boot();
+
+    foreach (cases[k]) begin
+      sx_tb_back_slew c = cases[k];
+      env.program_channel(0, k, back_spec(c, sat_pos), code_sat, c.ch, 8);
+      if (k == 0) start_block = c.ch.start_block;
+      if (c.ch.start_block != start_block) begin
+        env.page_write(c.ch, PageStart, 32'(start_block), 1'b1);
+        c.ch.start_block = start_block;
+      end
+      env.page_write(c.ch, PageInitCarr, 32'(longint'($floor(StartCarrier * 4294967296.0))), 1'b1);
+      env.page_write(c.ch, PageLoop, 32'h0000_0008, 1'b1);
+    end
+    begin
+      bit [7:0] offsets[$] = '{
+          PageMode,
+          PagePrim,
+          PageData,
+          PageSec,
+          PageDump,
+          PageTrack,
+          PageLoop,
+          PageFreqLo,
+          PageFreqHi,
+          PageRate,
+          PageCodeRate,
+          PageInitCode,
+          PageInitFrac
+      };
+      bit [31:0] words[$] = '{
+          32'h2,
+          32'h003F_0000,
+          32'h2,
+          32'h4,
+          32'(cases[0].dump_len - 1),
+          32'h103 | 32'(cases[0].coh_k << 3),
+          32'h8,
+          carr_word[31:0],
+          32'(carr_word[47:32]),
+          32'h0,
+          32'(SlewRate),
+          32'd20,
+          32'h4000_0000
+      };
+      bit same = 1'b1;
+      foreach (offsets[k]) same &= last_written(cases[0].ch, offsets[k]) == words[k];
+      sx_tb_log::check("bench channel words", same, "channel 0 page differs from the case");
+    end
+
+    // Code and carrier of the satellite at the start block, whose samples
+    // are not made yet
+    cycle = start_block * BlockSamples - env.fe.segments[$].base + env.fe.segments[$].first_cycle;
+    sat.code_phase = real'(sat_pos) / 4294967296.0 - real'(cycle) / 32.5;
+    sat.carr_phase = StartCarrier - sat_freq * real'(cycle);
+    sat.carr_phase -= $floor(sat.carr_phase);
+    sx_tb_log::check("bench satellite set in time", env.fe.index_now() < start_block * BlockSamples,
+                     "start block reached before the satellite was placed");
+    foreach (cases[k]) env.enable_channel(cases[k].ch);
+
+    // Each slew in a block of its own, the first free block whose start
+    // puts the replica inside the window of its epoch
+    foreach (cases[k]) cases[k].block = plan_block(cases[k], start_block + 1);
+    forever begin
+      sx_tb_back_slew  c = null;
+      sx_tb_count_walk walk;
+      foreach (cases[k]) begin
+        if (cases[k].block < 0 || cases[k].end_block >= 0) continue;
+        if (c == null || cases[k].block < c.block) c = cases[k];
+      end
+      if (c == null) break;
+      env.fe.wait_index(c.block * BlockSamples);
+      env.timed_write(c.ch, PageSlew, c.value);
+      if (c.ch.live_block.size() == 0 || c.ch.live_block[$] != c.block) begin
+        sx_tb_log::error($sformatf("bench: %s slew missed block %0d", c.ch.name, c.block));
+        c.block = -1;
+        continue;
+      end
+      slews_taken++;
+
+      // Until the replica has run past the last epoch of the case
+      walk = new(c.ch);
+      c.end_block = c.block;
+      while (walk.epoch_at(walk.position(c.end_block)) <= c.run_last[$]) c.end_block++;
+      if (c.end_block > end_block) end_block = c.end_block;
+    end
+
+    env.fe.wait_index((end_block + 1) * BlockSamples);
+    env.finish();
+    foreach (cases[k]) begin
+      void'(check_tracking(cases[k].ch));
+      check_case(cases[k]);
+    end
+  endtask
+
+  // First block from the given one, and free of other slews, whose start
+  // holds the replica inside the case's window, or -1 once it has passed
+  function longint plan_block(sx_tb_back_slew c, longint from);
+    sx_tb_count_walk walk = new(c.ch);
+    longint epoch_len = longint'(c.dump_len) * Two32;
+    for (longint b = from;; b++) begin
+      longint pos = walk.position(b);
+      real place = real'(mod_pos(pos, epoch_len)) / 4294967296.0;
+      bit taken = 1'b0;
+      foreach (cases[k]) taken |= cases[k] != c && cases[k].block == b;
+      if (walk.epoch_at(pos) > c.epoch) begin
+        sx_tb_log::error($sformatf("bench: no free block for the slew of %s", c.ch.name));
+        return -1;
+      end
+      if (taken || walk.epoch_at(pos) != c.epoch || place < c.lo || place >= c.hi) continue;
+      sx_tb_log::info($sformatf(
+                      "%s (%s): slew 0x%08h in block %0d, %0.3f chips into epoch %0d",
+                      c.ch.name,
+                      c.label,
+                      c.value,
+                      b,
+                      place,
+                      c.epoch
+                      ));
+      return b;
+    end
+  endfunction
+
+  function void check_case(sx_tb_back_slew c);
+    sx_tb_record dumps[$];
+    sx_tb_record got[$];
+    int at = 0;
+    bit ok = c.block >= 0;
+    string values = "";
+
+    // Dump counts: the slew drops the epoch in progress and reruns from the
+    // count it lands on, with that epoch invalid
+    raw_dumps(c.ch, dumps);
+    foreach (c.run_first[r]) begin
+      for (longint e = c.run_first[r]; e <= c.run_last[r]; e++) begin
+        bit same = at < dumps.size() && dumps[at].epoch() == e &&
+            dumps[at].invalid() == (e == c.run_first[r]);
+        sx_tb_log::check("slew back dump counts", same, $sformatf(
+                         "%s (%s) dump %0d: %s, rule gives epoch %0d invalid %0d",
+                         c.ch.name,
+                         c.label,
+                         at,
+                         at < dumps.size() ? dumps[at].describe() : "missing",
+                         e,
+                         e == c.run_first[r]
+                         ));
+        ok &= same;
+        at++;
+      end
+    end
+
+    // Intervals in order, each turned by one interval or without frequency
+    tracking_records(c.ch, got);
+    foreach (c.interval_epoch[k]) begin
+      bit [RecordW-1:0] d;
+      real freq_err;
+      bit same;
+      if (k >= got.size()) begin
+        sx_tb_log::check("slew back interval", 1'b0, $sformatf(
+                         "%s (%s): no tracking record for the interval of epoch %0d",
+                         c.ch.name,
+                         c.label,
+                         c.interval_epoch[k]
+                         ));
+        ok = 1'b0;
+        break;
+      end
+      d = got[k].data;
+      freq_err = real'($signed(d[239:224])) / 65536.0;
+      values = {values, $sformatf(" %0d:%0d/%0.5f", d[63:32], d[27], freq_err)};
+      same = longint'(d[63:32]) == c.interval_epoch[k] && d[27] == c.freq_valid[k];
+      sx_tb_log::check("slew back interval", same, $sformatf(
+                       "%s (%s) tracking record %0d: epoch %0d freq_valid %0d freq_err %0.4f, rule gives epoch %0d freq_valid %0d",
+                       c.ch.name,
+                       c.label,
+                       k,
+                       d[63:32],
+                       d[27],
+                       freq_err,
+                       c.interval_epoch[k],
+                       c.freq_valid[k]
+                       ));
+      ok &= same;
+    end
+    foreach (got[k]) begin
+      bit [RecordW-1:0] d = got[k].data;
+      real freq_err = real'($signed(d[239:224])) / 65536.0;
+      real miss = freq_err - turn;
+      bit same = d[27] ? (miss <= TurnTolerance && miss >= -TurnTolerance) : d[239:224] == '0;
+      sx_tb_log::check("frequency over one interval", same, $sformatf(
+                       "%s (%s) interval of epoch %0d: freq_valid %0d freq_err %0.5f cycle, the signal turns %0.5f",
+                       c.ch.name,
+                       c.label,
+                       d[63:32],
+                       d[27],
+                       freq_err,
+                       turn
+                       ));
+      ok &= same;
+      if (d[27]) begin
+        turns_checked++;
+        if (miss < 0.0) miss = -miss;
+        if (miss > worst_turn) worst_turn = miss;
+      end
+    end
+    sx_tb_log::info($sformatf("%s (%s) epoch:freq_valid/freq_err%s", c.ch.name, c.label, values));
+    c.checked = ok;
+  endfunction
+
+  virtual function bit reached();
+    int passed = 0;
+    foreach (cases[k]) passed += int'(cases[k].checked);
+    sx_tb_log::info($sformatf(
+                    "%0d turns checked against %0.5f cycle, worst miss %0.6f cycle",
+                    turns_checked,
+                    turn,
+                    worst_turn
+                    ));
+    sx_tb_log::check("slew back cases reached",
+                     slews_taken == cases.size() && passed == cases.size(), $sformatf(
+                     "%0d of %0d slews taken, %0d cases checked, %0d turns within %0.4f cycle (worst %0.6f)",
+                     slews_taken,
+                     cases.size(),
+                     passed,
+                     turns_checked,
+                     TurnTolerance,
+                     worst_turn
+                     ));
+    return slews_taken == cases.size() && passed == cases.size();
+  endfunction
+endclass
+
 function automatic sx_tb_test make_slew_test(string name, sx_tb_vifs vifs, longint seed);
   case (name)
     "sys_slew_period": begin
@@ -667,6 +1050,10 @@ function automatic sx_tb_test make_slew_test(string name, sx_tb_vifs vifs, longi
     end
     "sys_tick_wrap": begin
       sx_tb_test_tick_wrap test = new(vifs, seed, name);
+      return test;
+    end
+    "sys_slew_back_freq", "sys_slew_back_freq_epochs": begin
+      sx_tb_test_slew_back test = new(vifs, seed, name);
       return test;
     end
     default: return null;

@@ -535,12 +535,17 @@ its documents, a later fix answers 41, and 39 is left as it is.
        LOOP[0] hands it to the FLL.
      - minor
      - The intake keeps a flop per channel that says whether the channel's
-       last handled dump finished an interval, and a new interval takes it
-       into its entry. ``freq_valid`` needs it besides the count test
+       last handled dump finished an interval and queued it, and a new
+       interval takes it into its entry unless a dump of the channel was lost
+       to full slots. ``freq_valid`` needs it besides the count test
        (:doc:`disc`), so the interval of 102 and 103 has ``freq_valid``
        clear, and so does the interval after a slew back past an open
        interval's first dump or across several epochs.
-     - TESTS_41
+     - ``sys_slew_back_freq`` (the case above at 64-chip epochs) and
+       ``sys_slew_back_freq_epochs`` (a slew back across an open interval,
+       and two epochs back with ``K = 4``), and ``disc_unit`` (the intake's
+       succession cases, among them a lost interval of rerun dumps and a
+       rerun dump crowded out of full slots).
    * - 42
      - A channel is enabled at chip 100 of epoch 0 (``L = D = 1,023``), with
        ``K = 20`` and offset 15 from the symbol timing. A slew of -1,500 chips

@@ -158,6 +158,7 @@ row of the table below.
 | tick code phase of a decimated channel against a full-rate channel on one satellite, 4 ticks | below 0.000001 chip | 0.002 chip | `make test` (sys_tick_decim) |
 | tick latch of a decimated channel whose sample reaches a period start or an epoch boundary, against a full-rate channel on the same satellite | same chip, fraction, secondary index and epoch count | as specified | `make test` (sys_tick_wrap, corr_tick_rule) |
 | slews of full-rate pilots across a period end and start, and across one and two epoch boundaries both ways | every dump's epoch and skipped count and the tick latch as the slew rule gives them, the prompt's sign kept over six valid dumps after each period crossing | as specified | `make test` (sys_slew_period, corr_slew_rule, corr_prep_unit) |
+| `freq_valid` after slews back of one and two epochs between intervals and across an open interval, the carrier turning 0.04 cycle per interval | clear on every interval that does not directly follow its predecessor, every `freq_err` with it set within 0.00022 cycle of 0.04 | as specified, within 0.001 cycle | `make test` (sys_slew_back_freq, sys_slew_back_freq_epochs) |
 | records dropped by an 83-record tick batch beside dumps at the visit pace, 500-cycle write responses | 0 (batch written in 24,608 cycles) | 0 | `make test` (port_unit) |
 | code-phase error against the double-precision method within ±N/4, N = 2 to 4, three shapes | 0.00018 chip worst | 0.002 chip | `make test` (disc_sweep) |
 | wrong signs across ±(N+1)/4 | 0 | 0 | `make test` (disc_sign) |

@@ -392,16 +392,17 @@ Direct succession matters after a slew back, because the replica then runs
 through epochs again and the counts repeat. A rerun dump that opens no
 interval is dropped, so is an open interval that a rerun dump does not
 continue, and an interval of rerun dumps can be lost while the one before it
-waits. The next interval then does not directly follow. For example, with ``K = 2``,
-offset 0 and the interval of epochs 6 and 7 finished, a slew of one epoch
-back during epoch 8 takes the count back to 7. The rerun epoch 7 is dropped,
-and the interval of epochs 8 and 9 starts ``K`` epochs after the previous
-one by count but three epochs after it in time, so its ``freq_valid`` is
-clear. The interval of epochs 10 and 11 directly follows it again.
+waits. The next interval then does not directly follow. For example, with
+``K = 2``, offset 0 and the interval of epochs 6 and 7 finished, a slew of
+one epoch back during epoch 8 takes the count back to 7. The rerun epoch 7
+is dropped, and the interval of epochs 8 and 9 starts ``K`` epochs after the
+previous one by count but three epochs after it in time, so its
+``freq_valid`` is clear. The interval of epochs 10 and 11 directly follows
+it again.
 
-``first`` is set when, at the time the update stage takes
-the interval, no earlier interval of its generation has been processed since
-the channel's enable last rose.
+``first`` is set when, at the time the update stage takes the interval, no
+earlier interval of its generation has been processed since the channel's
+enable last rose.
 
 Results
 -------

@@ -177,14 +177,14 @@ row of the table below.
 | victim's share of search time at the top level, real datapath, weights 1:1 and 3:1 | 0.523 and 0.523 over one job of each client (200 jobs not reached) | 0.500 and 0.250 within 5% over 200 jobs | `make test-long` (sys_search_fair200, sys_search_fair200_w3) |
 | start delay of a victim job queued behind the flooder's first job, top level | 4,592,967 cycles | one maximal job (133.5 M cycles) | `make test-long` (sys_search_fair200) |
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
-| worst setup slack before placement at the slow corner, whole block | +282.9 ps (inside `sx_disc`, the update's run state to the first CORDIC stage), every path between units +671.6 ps or more, on f699339 (see below) | +175 ps | `make synth` |
-| worst setup slack before placement at the slow corner, each unit synthesized alone | +214.3 ps (sx_disc), the other six units +259.3 ps or more, in the table below, on 5312169 | +175 ps | `make synth-units` |
-| RTL line and branch coverage, and cover points hit | 98.9% (3,403 of 3,442 points, 49 points excluded with reasons), 97 of 97 cover points, on f699339 | 90%, every cover point | `make coverage` after `make test` |
+| worst setup slack before placement at the slow corner, whole block | +282.9 ps (inside `sx_disc`, the update's run state to the first CORDIC stage), every path between units +671.6 ps or more, on 4bea325 (see below) | +175 ps | `make synth` |
+| worst setup slack before placement at the slow corner, each unit synthesized alone | +187.9 ps (sx_disc, on 4bea325), the other six units +259.3 ps or more on 5312169, in the table below | +175 ps | `make synth-units` |
+| RTL line and branch coverage, and cover points hit | 98.9% (3,405 of 3,444 points, 49 points excluded with reasons), 97 of 97 cover points, on 40865f7 | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job, and its wait bound (while a client waits, the other client's charges stay below its quantum and one maximal job) at 6-bit costs and 15-bit deficits, with both bounds reached in a cover run at 3-bit costs | 7 of 7 proved, unbounded, and 4 of 4 cover statements reached | all proved | `make formal` |
 | search round robin's wait bound at the full size (36-bit deficits, 27-bit costs) | proved, unbounded (k=2), in 481 s | proved | `make formal-full` |
-| planted faults, 81 rows (ingest 10, corr 12, sched 11, port 21, disc 9, loop 9, search 9) | 75 killed, 4 proved equivalent (M03, M06, M62, M79), 2 waived (M17, M23) | all killed or proved equivalent, at most two waived | `make mutants` |
+| planted faults, 82 rows (ingest 10, corr 12, sched 11, port 21, disc 10, loop 9, search 9) | 76 killed, 4 proved equivalent (M03, M06, M62, M79), 2 waived (M17, M23) | all killed or proved equivalent, at most two waived | `make mutants` |
 | ingest unit tests and a reset from X on the synthesized `sx_ingest` netlist | 4 of 4 pass | all pass | `make gls` |
-| two-client top-level test and a reset from X on the synthesized whole block | 2 of 2 pass (12 dumps of both clients compared with the model, every control output known from reset on), on the netlist of f699339 | all pass | `make gls-top` |
+| two-client top-level test and a reset from X on the synthesized whole block | 2 of 2 pass (12 dumps of both clients compared with the model, every control output known from reset on), on the netlist of 4bea325 | all pass | `make gls-top` |
 
 The latency targets run from the front-end edge that delivers an epoch's
 last sample to the acceptance of the last write beat of its record, as
@@ -205,15 +205,17 @@ latency until then, so the latency cancels in these figures. Registers that
 fan out across a datapath (a sum token, a stage tag, a CORDIC direction) are
 copied per slice, named `*_rep_q` and kept through synthesis by `(* keep *)`
 on their `always_ff`, and the report counts them. The figures below come
-from one run of `make synth-units` on 5312169, whose RTL is that of this
-release, in 17 minutes with three units at a time.
+from one run of `make synth-units` on 5312169, in 17 minutes with three
+units at a time, and for `sx_disc` from `make synth-unit-sx_disc` on
+4bea325 in 4 min 27 s. The RTL of each unit in those runs is that of this
+release, apart from one comment in `sx_disc`.
 
 | unit | cells | flops | macros | replica flops | worst setup slack | worst path |
 |---|---|---|---|---|---|---|
 | sx_ingest | 9,358 | 1,830 | 6 fakeregfile_128x64 | 0 | +737.1 ps | decimation lane to the sample counter |
 | sx_sched | 39,610 | 6,123 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | +584.0 ps | a client's phase count to its rebalancer's balance compare |
 | sx_corr | 128,447 | 16,769 | 16 fakeram7_2048x39 | 352 | +259.3 ps | span rate copy to a span product |
-| sx_disc | 91,371 | 13,831 | 27 fakeregfile_128x64 | 298 | +214.3 ps | peak envelope to its product with the interval's ε setting |
+| sx_disc | 92,074 | 13,966 | 27 fakeregfile_128x64 | 298 | +187.9 ps | CORDIC stage 0 Y to the stage 1 direction copies |
 | sx_loop | 43,376 | 6,256 | 6 fakeregfile_128x64 | 0 | +311.0 ps | loop multiplier operand to its partial product |
 | sx_search | 133,547 | 20,057 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | +268.5 ps | FFT butterfly operand copy to its quarter product |
 | sx_port | 61,289 | 10,791 | 2 fakeregfile_128x64 | 0 | +297.8 ps | write response take to the ring write pointer |
@@ -238,11 +240,11 @@ known issues).
 | sx_loop | 140.9 x 140.9 um | 44,690 cells, 6 macros | 7,981 um^2 | 41.4% | +170.5 ps | +45.0 ps | +486.8 ps | +8.1 ps | 0 | 0 | 15.5 GB (detailed route) |
 
 `make synth` synthesizes the whole block `sx_top` with the same constraints
-and keeps the large modules as hierarchy. The run on f699339, the RTL of
-this release, took 1 h 14 min (synthesis 1 h 3 min and 2.0 GB at most) on
-a machine shared with the CI run. It gave 532,114 standard cells, 75,922
-flops, 724 replica flops, 92 macros and 174,575 um^2 with the macros,
-before driver sizing. Every path has at least +175 ps of setup slack before
+and keeps the large modules as hierarchy. The run on 4bea325, whose RTL is
+that of this release apart from one comment, took 36 min (synthesis 22 min
+and 2.0 GB at most, timing 13.5 min and 3.4 GB) on a machine shared with
+the CI run. It gave 532,181 standard cells, 76,057 flops, 724 replica
+flops, 92 macros and 174,634 um^2 with the macros, before driver sizing. Every path has at least +175 ps of setup slack before
 placement at the slow corner. The worst is +282.9 ps, inside `sx_disc`
 from the update's run state to the first CORDIC stage, and the worst
 between two units is +671.6 ps, from the port's partition to the engine's
@@ -256,19 +258,19 @@ between two flops or macros of a unit and the worst path into it from the
 other units. `sx_ingest`, `sx_sched`, `sx_loop` and the top module of
 `sx_disc` fall below the flow's keep size and are flattened into the top
 level, so only their named cells count for them and the top level keeps the
-other 30,307 cells. The flattened units still have their flops and macros
+other 30,333 cells. The flattened units still have their flops and macros
 named, so their paths are complete. In `sx_ingest` the bounded crossing
 path is left out of the worst path inside.
 
 | unit | cells | flops | macros | replica flops | area with macros | worst path inside | worst path from the other units |
 |---|---|---|---|---|---|---|---|
-| sx_ingest | 2,226 (named) | 1,830 | 6 fakeregfile_128x64 | 0 | 2,406 um^2 | +565.3 ps, raw ring write address to the sample counter | +1,288.0 ps, engine visit to a decimated ring read enable |
-| sx_sched | 30,981 (named) | 6,169 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | 11,715 um^2 | +411.2 ps, a channel's enable to a client's phase count | +684.2 ps, a client's tick state in the port to a tick batch index |
+| sx_ingest | 2,226 (named) | 1,830 | 6 fakeregfile_128x64 | 0 | 2,406 um^2 | +286.6 ps, raw ring write address to the sample counter | +1,288.0 ps, engine visit to a decimated ring read enable |
+| sx_sched | 30,981 (named) | 6,169 | 11 fakeram7_128x64, 11 fakeregfile_128x64 | 0 | 11,715 um^2 | +353.8 ps, the round's issued channel to the tick's event difference | +684.2 ps, a client's tick state in the port to a tick batch index |
 | sx_corr | 136,684 | 16,818 | 16 fakeram7_2048x39 | 352 | 72,667 um^2 | +326.1 ps, span rate copy to a span product | +671.6 ps, partition to the code memory request |
-| sx_disc | 95,479 (named) | 13,849 | 27 fakeregfile_128x64 | 298 | 20,625 um^2 | +282.9 ps, update run state to the first CORDIC stage | +916.4 ps, engine dump to an intake slot |
-| sx_loop | 32,131 (named) | 6,343 | 6 fakeregfile_128x64 | 0 | 6,709 um^2 | +350.6 ps, summed frequency to a multiplier operand | +1,083.8 ps, divider request of the discriminator to the loop's step |
-| sx_search | 142,337 | 20,121 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | 48,480 um^2 | +358.1 ps, queue state to a job's price | +903.7 ps, the sample counter to the hand-over's block |
-| sx_port | 61,969 | 10,792 | 2 fakeregfile_128x64 | 0 | 9,207 um^2 | +463.1 ps, write response take to the ring write pointer | +825.5 ps, a channel's enable bit to a register read |
+| sx_disc | 95,433 (named) | 13,984 | 27 fakeregfile_128x64 | 298 | 20,678 um^2 | +282.9 ps, update run state to the first CORDIC stage | +794.1 ps, engine dump to an intake slot |
+| sx_loop | 32,218 (named) | 6,343 | 6 fakeregfile_128x64 | 0 | 6,723 um^2 | +358.0 ps, summed frequency to a multiplier operand | +927.6 ps, divider request of the discriminator to the loop's step |
+| sx_search | 142,337 | 20,121 | 10 fakeram7_256x256, 3 fakeregfile_128x64 | 74 | 48,480 um^2 | +358.1 ps, queue state to a job's price | +903.2 ps, the sample counter to the hand-over's block |
+| sx_port | 61,969 | 10,792 | 2 fakeregfile_128x64 | 0 | 9,207 um^2 | +463.1 ps, write response take to the ring write pointer | +821.2 ps, a channel's enable bit to a register read |
 
 `make gls-top` simulates the netlist of `make synth`. Yosys first flattens
 the platform's cell models into it, because Verilator spends most of its
@@ -285,16 +287,16 @@ the three bus ports, `fe_accept_o` and `irq_o` to be known from the second
 cycle of reset on, then reads six reset values and writes one register on
 each port. It needs the netlist of `make synth` and stays out of CI. The
 figures below come from one run of `make gls-top` on the netlist of
-f699339, the RTL of this release, which took 34 minutes in all on an
-otherwise quiet machine.
+4bea325 (the whole-block run above), which took 39 min 27 s in all beside
+the CI run.
 
 | step | wall time | peak memory |
 |---|---|---|
-| Yosys flattening of the cells | 2 min 15 s | below the Verilator build's |
-| Verilator build | 11 min elaboration and conversion, 11 min C++ | 12.0 GB |
-| `two_client_dumps` (311,924 core cycles) | 2 min 11 s | 38 MB |
-| Icarus build | under 1 min | not measured |
-| reset from X (2,140 core cycles) | 8 min 8 s | not measured |
+| Yosys flattening of the cells | 2 min 49 s | 7.3 GB |
+| Verilator build | 11 min 33 s elaboration and conversion, 11 min 20 s C++ | 12.3 GB (Verilator), 17.6 GB with the C++ compilers beside it |
+| `two_client_dumps` (311,924 core cycles) | 2 min 57 s | 38 MB |
+| Icarus build | about 1 min | 5.8 GB |
+| reset from X (2,140 core cycles) | 11 min 3 s | 2.2 GB |
 
 ## Known issues
 
@@ -339,6 +341,12 @@ otherwise quiet machine.
   the code loop has settled.
 - The hand-over writes secondary index 0 and carrier phase 0, because the
   search estimates neither.
+- A slew back inside an open interval sends the replica through epochs that
+  the interval already holds, and their dumps continue it, so an interval can
+  sum more than `K` dumps. With `K = 20` the 29-bit sums can then wrap
+  without the saturated flag. Such an interval always holds the slew's
+  invalid epoch, so it is flagged invalid, but the sums in its tracking record
+  are wrong.
 - A backward slew leaves the skipped count as it was, so after a forward move
   and a slew back the next dump can count an epoch as skipped that the
   replica then ran through again (`doc/design_review.rst`, row 39). The dump
@@ -359,17 +367,25 @@ otherwise quiet machine.
   `rtl/loop/sx_loop.sv` line 315), because the counters also record the
   evaluations before reset, where the state flops still hold their random
   initial values.
-- `.ci/run` took 49 min 19 s on f699339, against the 30 minutes aimed at,
-  with a whole-block synthesis running beside it. The top-level tests that
+- `.ci/run` took 60 min 38 s on 40865f7, against the 30 minutes aimed at,
+  with a whole-block synthesis and its netlist simulation running beside
+  it. The top-level tests that
   capture search snapshots (the hand-over, detection, cancel, fairness and
   code-error runs) take 5 to 11 minutes of one core each with the counters,
   and the Verilator build of the register port's bench took 13 minutes.
 - Unit timing before placement moves between runs by up to a few hundred
   ps on paths whose RTL did not change. The ε product of `sx_disc` gave
-  +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on c34e9f3 and +214.3 ps in
-  the `make synth-units` run of 5312169, with no change to that product
-  between them, so in the last run `sx_disc` meets the 175 ps margin by
-  39 ps. In `make synth SYNTH_UNIT=sx_search` the grid's square of a
+  +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on c34e9f3, +214.3 ps in
+  the `make synth-units` run of 5312169 and +197.5 ps in
+  `make synth-unit-sx_disc` on 4bea325, with no change to that product
+  between them. In the last run the worst path of `sx_disc` is inside its
+  CORDIC, from stage 0's Y to the stage 1 direction copies, at +187.9 ps
+  (+248.4 ps before driver sizing), so the unit meets the 175 ps margin by
+  only 12.9 ps. In the whole block the same RTL gives +282.9 ps. The
+  sample ingest's path from the raw ring's write address to the sample
+  counter gave +565.3 ps in the whole block on f699339 and +286.6 ps on
+  4bea325, with no change to the ingest. In
+  `make synth SYNTH_UNIT=sx_search` the grid's square of a
   coherent Q sum gave +436.7 ps on 18dfd3c and +255.0 ps on 7f35a53 with
   the grid unchanged. `sx_corr` keeps 32 kept copies of the carrier rate
   that the report does not count, because synthesis names them after the

@@ -51,7 +51,7 @@ the ten correlators' I and Q sums plus the interval's bookkeeping). One entry
 accumulates while the other may hold a finished interval that waits for the
 update stage. Per-channel flops say which entry accumulates, whether an
 interval is open, whether a finished one is pending and whether the
-channel's last dump finished an interval.
+channel's last dump finished an interval and queued it.
 
 Dumps enter two slots and are taken one at a time. The intake spends 14
 cycles on a dump: eight to reduce the epoch count modulo ``K``, then a read,
@@ -122,11 +122,11 @@ that starts no interval, is dropped by the rules above. A dump that finds
 both intake slots taken is dropped too, and the channel's next dump that
 gets a slot carries the drop. The open interval becomes invalid if that dump
 continues it, and an interval that it starts does not directly follow its
-predecessor. That is the dump-slot overrun,
-which the engine's pace rules out: at most one dump arrives per 34-cycle
-visit and the intake takes 14 cycles per dump. It is reported only through
-the invalid flag of the interval. If the dropped dump would have opened or
-closed its interval, that interval never finishes and leaves no trace.
+predecessor. That is the dump-slot overrun, which the engine's pace rules
+out: at most one dump arrives per 34-cycle visit and the intake takes 14
+cycles per dump. It is reported only through the invalid flag of the
+interval. If the dropped dump would have opened or closed its interval,
+that interval never finishes and leaves no trace.
 
 Waiting intervals of one channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -244,8 +244,9 @@ and keeps the large modules as hierarchy. The run on 4bea325, whose RTL is
 that of this release apart from one comment, took 36 min (synthesis 22 min
 and 2.0 GB at most, timing 13.5 min and 3.4 GB) on a machine shared with
 the CI run. It gave 532,181 standard cells, 76,057 flops, 724 replica
-flops, 92 macros and 174,634 um^2 with the macros, before driver sizing. Every path has at least +175 ps of setup slack before
-placement at the slow corner. The worst is +282.9 ps, inside `sx_disc`
+flops, 92 macros and 174,634 um^2 with the macros, before driver sizing.
+Every path has at least +175 ps of setup slack before placement at the
+slow corner. The worst is +282.9 ps, inside `sx_disc`
 from the update's run state to the first CORDIC stage, and the worst
 between two units is +671.6 ps, from the port's partition to the engine's
 code memory request. The clock crossing's bound holds with +1,427.8 ps from
@@ -369,10 +370,10 @@ the CI run.
   initial values.
 - `.ci/run` took 60 min 38 s on 40865f7, against the 30 minutes aimed at,
   with a whole-block synthesis and its netlist simulation running beside
-  it. The top-level tests that
-  capture search snapshots (the hand-over, detection, cancel, fairness and
-  code-error runs) take 5 to 11 minutes of one core each with the counters,
-  and the Verilator build of the register port's bench took 13 minutes.
+  it. The top-level tests that capture search snapshots (the hand-over,
+  detection, cancel, fairness and code-error runs) take 5 to 11 minutes of
+  one core each with the counters, and the Verilator build of the register
+  port's bench took 13 minutes.
 - Unit timing before placement moves between runs by up to a few hundred
   ps on paths whose RTL did not change. The ε product of `sx_disc` gave
   +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on c34e9f3, +214.3 ps in

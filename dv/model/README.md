@@ -151,7 +151,7 @@ The discriminator and loop engine, from `doc/disc.rst` and `doc/loop.rst`.
 | class | use |
 |---|---|
 | `sx_ref_shape` | `value(shape, tau)`: equations (2) to (4) of the correlator-array paper (CBOC with the plus sign); `replica(shape, tau)`: the shape against a BOC(1,1) replica; `pulse_corr(a, b, tau)`: exact correlation of two BOC(p,1) chip pulses |
-| `sx_ref_intake` | one channel's interval rules; `add(dump_t)` returns the finished `sx_ref_interval` (sums, flags, `first`, whether it directly follows the previous one, previous prompt and whether the frequency is valid) or null; `disabled()` for a falling enable. It sees no dump lost to full intake slots |
+| `sx_ref_intake` | one channel's interval rules; `add(dump_t)` returns the finished `sx_ref_interval` (sums, flags, `first`, whether it directly follows the previous one, previous prompt and whether the frequency is valid) or null; `disabled()` for a falling enable. It sees no dump lost to full intake slots and no interval lost while an earlier one waits |
 | `sx_ref_disc` | `fixed(...)`: every result field bit for bit, through `cordic(x, y, four_quadrant)`; `code(u, n, eps, tol)`: the double-precision estimate on exact envelopes, with every outcome that a comparison within `tol` admits; `phase` and `freq` in double precision |
 | `sx_ref_loop` | `configure(trk_cfg_t)`, `seed`, `update` in Hz and cycles, the lock detector and loss-of-lock count, and `settled_phase(rate)` under a Doppler-rate ramp; at an enable the seed is the interval's `carr_freq` (the written frequency plus RATE per visited block), with zero prompts for an invalid first interval |
 

@@ -82,8 +82,8 @@ follows:
 
 An offset of ``K`` or more never matches, so such a channel never produces a
 result. A falling ``enabled_i`` bit closes the channel's open interval and
-forgets its previous prompt, so the next result after an enable has ``first``
-set.
+forgets its previous prompt, so the first result of the new generation has
+``first`` set.
 
 An interval is invalid when any of its dumps has ``invalid`` set, when
 ``taps_n`` differs between its dumps, or when one of its dumps was dropped

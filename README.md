@@ -348,6 +348,13 @@ the CI run.
   without the saturated flag. Such an interval always holds the slew's
   invalid epoch, so it is flagged invalid, but the sums in its tracking record
   are wrong.
+- The intake's assertion `NoReadOfPendingWrite` can fire with no data
+  fault. When a channel is disabled and enabled again while its finished
+  interval waits in the queue behind a held result, the update stage can read
+  that stale interval's entry in the cycle in which the intake writes the new
+  generation's interval there. The update stage discards the stale interval,
+  so no result is wrong, but the simulation stops. A unit bench with the
+  output held back reaches it. No test in `make test` does.
 - A backward slew leaves the skipped count as it was, so after a forward move
   and a slew back the next dump can count an epoch as skipped that the
   replica then ran through again (`doc/design_review.rst`, row 39). The dump

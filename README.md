@@ -123,7 +123,7 @@ suite again. A test in
 `dv/known_issues.list` is merged only when it passes, and any other test
 without data fails `make coverage`. `make coverage TESTS="a b"` runs just
 those tests instrumented and reports on them alone. CI runs `make formal`
-and `make gls` beside `make test`. The last `.ci/run` took 49 min 19 s on
+and `make gls` beside `make test`. The last `.ci/run` took 46 min 52 s on
 eight cores (see the known issues). `make test-long`
 runs the top-level search fairness tests of `dv/tests_long.list`, which aim
 at 200 victim jobs, and the cancelling-flooder tests for 25. They take 10 to
@@ -179,7 +179,7 @@ row of the table below.
 | victim's share of search time against a flooder that cancels its running jobs, weights 1:1 and 3:1, top level | 0.987 over 3 victim jobs (200 not reached, see the known issues) | at least 0.500 and 0.750 over 200 jobs | `make test-long` (sys_search_fair200_cancel, sys_search_fair200_cancel_w3) |
 | worst setup slack before placement at the slow corner, whole block | +282.9 ps (inside `sx_disc`, the update's run state to the first CORDIC stage), every path between units +671.6 ps or more, on 4bea325 (see below) | +175 ps | `make synth` |
 | worst setup slack before placement at the slow corner, each unit synthesized alone | +187.9 ps (sx_disc, on 4bea325), the other six units +259.3 ps or more on 5312169, in the table below | +175 ps | `make synth-units` |
-| RTL line and branch coverage, and cover points hit | 98.9% (3,405 of 3,444 points, 49 points excluded with reasons), 97 of 97 cover points, on 40865f7 | 90%, every cover point | `make coverage` after `make test` |
+| RTL line and branch coverage, and cover points hit | 98.9% (3,405 of 3,444 points, 49 points excluded with reasons), 97 of 97 cover points, on 0823079 | 90%, every cover point | `make coverage` after `make test` |
 | SymbiYosys proofs: synchronous FIFO order, asynchronous FIFO order and Gray steps at any clock ratio, admission against the quotas and the 376 quarter-unit total (commands on channels 0 to 3), command lanes served by the fourth take, record ring commits in order with 40 bursts outstanding per client and halts on the first error with no later commit or burst and no slot issued twice, search round robin picks by its rules with every deficit as the rules give it and debt within one maximal job, and its wait bound (while a client waits, the other client's charges stay below its quantum and one maximal job) at 6-bit costs and 15-bit deficits, with both bounds reached in a cover run at 3-bit costs | 7 of 7 proved, unbounded, and 4 of 4 cover statements reached | all proved | `make formal` |
 | search round robin's wait bound at the full size (36-bit deficits, 27-bit costs) | proved, unbounded (k=2), in 481 s | proved | `make formal-full` |
 | planted faults, 82 rows (ingest 10, corr 12, sched 11, port 21, disc 10, loop 9, search 9) | 76 killed, 4 proved equivalent (M03, M06, M62, M79), 2 waived (M17, M23) | all killed or proved equivalent, at most two waived | `make mutants` |
@@ -375,12 +375,12 @@ the CI run.
   `rtl/loop/sx_loop.sv` line 315), because the counters also record the
   evaluations before reset, where the state flops still hold their random
   initial values.
-- `.ci/run` took 60 min 38 s on 40865f7, against the 30 minutes aimed at,
-  with a whole-block synthesis and its netlist simulation running beside
-  it. The top-level tests that capture search snapshots (the hand-over,
-  detection, cancel, fairness and code-error runs) take 5 to 11 minutes of
-  one core each with the counters, and the Verilator build of the register
-  port's bench took 13 minutes.
+- `.ci/run` took 46 min 52 s on a clean clone of 0823079, against the 30
+  minutes aimed at, with two-job unit and top-level test runs beside it for
+  its first 20 minutes. The top-level tests that capture search snapshots
+  (the hand-over, detection, cancel, fairness and code-error runs) take 5 to
+  11 minutes of one core each with the counters, and the Verilator build of
+  the register port's bench took 14 minutes.
 - Unit timing before placement moves between runs by up to a few hundred
   ps on paths whose RTL did not change. The ε product of `sx_disc` gave
   +345.4 ps in `make synth SYNTH_UNIT=sx_disc` on c34e9f3, +214.3 ps in
